@@ -1,7 +1,7 @@
 // ============================================================================
 // ast_cluster_cfg.vh : memory cluster geometry tables
 // ============================================================================
-// Included in the top module body after the CLUSTER parameter. Port 0 sits in
+// Included in the top module body after the CLUSTER parameter and ast_defs.vh. Port 0 sits in
 // the low field of every table. Unused ports are all zero.
 
 // ----------------------------------------------------------------------------
@@ -11,15 +11,6 @@ localparam integer AST_CLUSTER_ADC  = 0;
 localparam integer AST_CLUSTER_FFT  = 1;
 localparam integer AST_CLUSTER_TCM  = 2;
 localparam integer AST_CLUSTER_DMA  = 3;
-
-// ----------------------------------------------------------------------------
-// Field widths
-// ----------------------------------------------------------------------------
-localparam integer AST_CFG_WORDS_W  = 17;
-localparam integer AST_CFG_CMUX_W   = 6;
-localparam integer AST_CFG_WIDTH_W  = 7;
-localparam integer AST_CFG_LAT_W    = 2;
-localparam integer AST_CFG_GROUP_W  = 3;
 
 // ----------------------------------------------------------------------------
 // ADC capture buffers

@@ -16,6 +16,13 @@ localparam integer AST_LAT_W        = 2;
 localparam integer AST_GROUP_W      = 3;
 localparam integer AST_MAX_GROUPS   = 8;
 
+// cluster table fields
+localparam integer AST_CFG_WORDS_W  = 17;
+localparam integer AST_CFG_CMUX_W   = 6;
+localparam integer AST_CFG_WIDTH_W  = 7;
+localparam integer AST_CFG_LAT_W    = 2;
+localparam integer AST_CFG_GROUP_W  = 3;
+
 // ----------------------------------------------------------------------------
 // Register bus
 // ----------------------------------------------------------------------------

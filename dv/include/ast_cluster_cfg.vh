@@ -18,15 +18,6 @@ localparam integer AST_CLUSTER_G2   = 6;
 localparam integer AST_CLUSTER_ST4  = 7;
 
 // ----------------------------------------------------------------------------
-// Field widths
-// ----------------------------------------------------------------------------
-localparam integer AST_CFG_WORDS_W  = 17;
-localparam integer AST_CFG_CMUX_W   = 6;
-localparam integer AST_CFG_WIDTH_W  = 7;
-localparam integer AST_CFG_LAT_W    = 2;
-localparam integer AST_CFG_GROUP_W  = 3;
-
-// ----------------------------------------------------------------------------
 // Tables, port 0 in the low field
 // ----------------------------------------------------------------------------
 //                                     p7      p6      p5      p4      p3      p2      p1      p0

@@ -1,0 +1,17 @@
++incdir+rtl
+rtl/ast_sync.v
+rtl/ast_reset_sync.v
+rtl/ast_access.v
+rtl/ast_order_file.v
+rtl/ast_apb_regs.v
+rtl/ast_prog_check.v
+rtl/ast_element_rom.v
+rtl/ast_sequencer.v
+rtl/ast_addr_gen.v
+rtl/ast_data_fn.v
+rtl/ast_rnd_fn.v
+rtl/ast_data_gen.v
+rtl/ast_collar.v
+rtl/ast_compare.v
+rtl/ast_fail_fifo.v
+rtl/ast_mbist.v
