@@ -1,0 +1,9 @@
+// ============================================================================
+// files.f : top-level testbench file list
+// ============================================================================
++incdir+dv/include
++incdir+rtl
+-f rtl/ast_mbist.f
+-f dv/sva/sva.f
+dv/tb/sram_model.sv
+dv/tb/tb_top.sv
