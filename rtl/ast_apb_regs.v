@@ -1,0 +1,581 @@
+// ============================================================================
+// ast_apb_regs.v : register file, commands and program check
+// ============================================================================
+
+module ast_apb_regs #(
+    parameter integer NUM_PORTS = 1,
+    parameter integer CLUSTER = 0,
+    parameter PORT_WORDS = {8{17'd16}},
+    parameter PORT_CMUX = {8{6'd1}},
+    parameter PORT_GROUP = {8{3'd0}}
+) (
+    clk,
+    rst_n,
+    bus_valid,
+    bus_write,
+    bus_addr,
+    bus_wdata,
+    bus_strb,
+    bus_rdata,
+    bus_err,
+    por_start,
+    cmd_start,
+    cmd_abort,
+    cmd_continue,
+    cmd_mode,
+    cmd_transparent,
+    cmd_start_err,
+    cfg_order,
+    cfg_loop0_first,
+    cfg_loop0_count,
+    cfg_loop1_first,
+    cfg_loop1_count,
+    cfg_pause0,
+    cfg_pause1,
+    cfg_port_en,
+    cfg_grant_timeout,
+    cfg_mask,
+    cfg_seed,
+    st_busy,
+    st_done,
+    st_pass,
+    st_stopped,
+    st_wait_drain,
+    st_aborted,
+    st_fail_seen,
+    st_timeout,
+    st_err,
+    st_group,
+    st_untested,
+    overflow,
+    fifo_count,
+    head_valid,
+    head_port,
+    head_addr,
+    head_bits,
+    head_entry,
+    head_index,
+    head_loop0,
+    head_loop1,
+    head_num,
+    skip_pos,
+    resume_pos,
+    resume_valid,
+    blocked,
+    pop
+);
+
+  `include "ast_defs.vh"
+
+  // ==========================================================================
+  // Register layout
+  // ==========================================================================
+  localparam integer WORD_LSB = 2;
+  localparam integer WORD_W = AST_PADDR_W - WORD_LSB;
+  localparam integer FILE_W = AST_ORDER_DEPTH * AST_ENTRY_BITS;
+  localparam integer ORDER_SEL_LSB = AST_ENTRY_W + WORD_LSB;
+
+  // CTRL fields
+  localparam integer CTRL_START_BIT = 0;
+  localparam integer CTRL_ABORT_BIT = 1;
+  localparam integer CTRL_CONTINUE_BIT = 2;
+  localparam integer CTRL_MODE_LSB = 4;
+  localparam integer CTRL_TRANSP_BIT = 6;
+  localparam [1:0] MODE_REFUSED = 2'd3;
+
+  // LOOP0 and LOOP1 fields
+  localparam integer LOOP_FIRST_LSB = 0;
+  localparam integer LOOP_COUNT_LSB = 8;
+  localparam integer LOOP0_FIRST_W = 3;
+  localparam integer LOOP0_COUNT_W = 4;
+  localparam integer LOOP1_FIRST_W = 5;
+  localparam integer LOOP1_COUNT_W = 5;
+
+  // position and FIFO head fields
+  localparam integer POS_NUM_LSB = AST_PORT_W;
+  localparam integer REG_PORT_LSB = 8;
+  localparam integer RESUME_VALID_BIT = 16;
+  localparam integer INFO_ENTRY_LSB = 4;
+  localparam integer INFO_INDEX_LSB = 8;
+  localparam integer INFO_LOOP0_LSB = 12;
+  localparam integer INFO_LOOP1_LSB = 16;
+  localparam integer INFO_VALID_BIT = 31;
+  localparam integer NUM_HIGH_W = AST_OPNUM_W - AST_REG_W;
+  localparam integer MASK_HIGH_W = AST_DATA_W - 2 * AST_REG_W;
+
+  // ports that exist in this cluster
+  localparam [AST_MAX_PORTS-1:0] EXIST_PORTS = (1 << NUM_PORTS) - 1;
+
+  // implemented bits
+  localparam [AST_REG_W-1:0] PORT_EN_BITS = {{(AST_REG_W - AST_MAX_PORTS) {1'b0}}, EXIST_PORTS};
+  localparam [AST_REG_W-1:0] LOOP0_BITS = 32'h0000_0F07;
+  localparam [AST_REG_W-1:0] LOOP1_BITS = 32'h0000_1F1F;
+  localparam [AST_REG_W-1:0] MASK2_BITS = 32'h0000_00FF;
+  localparam [AST_REG_W-1:0] SEED_BITS = 32'h0000_FFFF;
+
+  // reset values
+  localparam [AST_REG_W-1:0] LOOP_RST = 32'h0000_0100;
+  localparam [AST_REG_W-1:0] SEED_RST = {16'h0000, AST_SEED_RST};
+  localparam [AST_REG_W-1:0] ID_VALUE = {AST_ID_TAG, CLUSTER[3:0], NUM_PORTS[3:0], AST_ID_VERSION};
+
+  // ==========================================================================
+  // Ports
+  // ==========================================================================
+  input wire clk;
+  input wire rst_n;
+
+  // register bus
+  input wire bus_valid;
+  input wire bus_write;
+  input wire [AST_PADDR_W-1:WORD_LSB] bus_addr;
+  input wire [AST_REG_W-1:0] bus_wdata;
+  input wire [AST_STRB_W-1:0] bus_strb;
+  output reg [AST_REG_W-1:0] bus_rdata;
+  output wire bus_err;
+
+  // commands
+  input wire por_start;
+  output wire cmd_start;
+  output wire cmd_abort;
+  output wire cmd_continue;
+  output wire [1:0] cmd_mode;
+  output wire cmd_transparent;
+  output reg [AST_ERR_W-1:0] cmd_start_err;
+
+  // configuration
+  output wire [FILE_W-1:0] cfg_order;
+  output wire [LOOP0_FIRST_W-1:0] cfg_loop0_first;
+  output wire [LOOP0_COUNT_W-1:0] cfg_loop0_count;
+  output wire [LOOP1_FIRST_W-1:0] cfg_loop1_first;
+  output wire [LOOP1_COUNT_W-1:0] cfg_loop1_count;
+  output wire [AST_REG_W-1:0] cfg_pause0;
+  output wire [AST_REG_W-1:0] cfg_pause1;
+  output wire [AST_MAX_PORTS-1:0] cfg_port_en;
+  output wire [AST_REG_W-1:0] cfg_grant_timeout;
+  output wire [AST_DATA_W-1:0] cfg_mask;
+  output wire [AST_ADDR_W-1:0] cfg_seed;
+
+  // sequencer status
+  input wire st_busy;
+  input wire st_done;
+  input wire st_pass;
+  input wire st_stopped;
+  input wire st_wait_drain;
+  input wire st_aborted;
+  input wire st_fail_seen;
+  input wire st_timeout;
+  input wire [AST_ERR_W-1:0] st_err;
+  input wire [AST_GROUP_W-1:0] st_group;
+  input wire [AST_MAX_PORTS-1:0] st_untested;
+
+  // fail FIFO
+  input wire overflow;
+  input wire [AST_FIFO_CNT_W-1:0] fifo_count;
+  input wire head_valid;
+  input wire [AST_PORT_W-1:0] head_port;
+  input wire [AST_ADDR_W-1:0] head_addr;
+  input wire [AST_DATA_W-1:0] head_bits;
+  input wire [AST_ENTRY_W-1:0] head_entry;
+  input wire [AST_OPIDX_W-1:0] head_index;
+  input wire [AST_LOOP0_W-1:0] head_loop0;
+  input wire [AST_LOOP1_W-1:0] head_loop1;
+  input wire [AST_OPNUM_W-1:0] head_num;
+  input wire [AST_POS_W-1:0] skip_pos;
+  input wire [AST_POS_W-1:0] resume_pos;
+  input wire resume_valid;
+  output wire pop;
+
+  // collars
+  input wire [AST_MAX_PORTS-1:0] blocked;
+
+  // ==========================================================================
+  // Address decode
+  // ==========================================================================
+  function [AST_REG_W-1:0] merge_bytes;
+    input [AST_REG_W-1:0] old_value;
+    input [AST_REG_W-1:0] new_value;
+    input [AST_STRB_W-1:0] strb;
+    integer byte_index;
+    begin
+      merge_bytes = old_value;
+      for (byte_index = 0; byte_index < AST_STRB_W; byte_index = byte_index + 1) begin
+        if (strb[byte_index]) merge_bytes[byte_index*8+:8] = new_value[byte_index*8+:8];
+      end
+    end
+  endfunction
+
+  function is_word;
+    input [WORD_W-1:0] word;
+    input [AST_PADDR_W-1:0] offset;
+    begin
+      is_word = ({word, {WORD_LSB{1'b0}}} == offset);
+    end
+  endfunction
+
+  wire sel_id = is_word(bus_addr, AST_REG_ID);
+  wire sel_ctrl = is_word(bus_addr, AST_REG_CTRL);
+  wire sel_status = is_word(bus_addr, AST_REG_STATUS);
+  wire sel_port_en = is_word(bus_addr, AST_REG_PORT_EN);
+  wire sel_untested = is_word(bus_addr, AST_REG_UNTESTED);
+  wire sel_blocked = is_word(bus_addr, AST_REG_BLOCKED);
+  wire sel_timeout = is_word(bus_addr, AST_REG_GRANT_TIMEOUT);
+  wire sel_pause0 = is_word(bus_addr, AST_REG_PAUSE0);
+  wire sel_pause1 = is_word(bus_addr, AST_REG_PAUSE1);
+  wire sel_loop0 = is_word(bus_addr, AST_REG_LOOP0);
+  wire sel_loop1 = is_word(bus_addr, AST_REG_LOOP1);
+  wire sel_mask0 = is_word(bus_addr, AST_REG_MASK0);
+  wire sel_mask1 = is_word(bus_addr, AST_REG_MASK1);
+  wire sel_mask2 = is_word(bus_addr, AST_REG_MASK2);
+  wire sel_seed = is_word(bus_addr, AST_REG_SEED);
+  wire sel_order = (bus_addr[AST_PADDR_W-1:ORDER_SEL_LSB] ==
+                    AST_REG_ORDER0[AST_PADDR_W-1:ORDER_SEL_LSB]);
+  wire sel_skip_lo = is_word(bus_addr, AST_REG_SKIP_LO);
+  wire sel_skip_hi = is_word(bus_addr, AST_REG_SKIP_HI);
+  wire sel_resume_lo = is_word(bus_addr, AST_REG_RESUME_LO);
+  wire sel_resume_hi = is_word(bus_addr, AST_REG_RESUME_HI);
+  wire sel_fail_info = is_word(bus_addr, AST_REG_FAIL_INFO);
+  wire sel_fail_addr = is_word(bus_addr, AST_REG_FAIL_ADDR);
+  wire sel_fail_bits0 = is_word(bus_addr, AST_REG_FAIL_BITS0);
+  wire sel_fail_bits1 = is_word(bus_addr, AST_REG_FAIL_BITS1);
+  wire sel_fail_bits2 = is_word(bus_addr, AST_REG_FAIL_BITS2);
+  wire sel_fail_pos_lo = is_word(bus_addr, AST_REG_FAIL_POS_LO);
+  wire sel_fail_pos_hi = is_word(bus_addr, AST_REG_FAIL_POS_HI);
+  wire sel_fail_pop = is_word(bus_addr, AST_REG_FAIL_POP);
+
+  // Counters, IO_SELECT, COUNT_CLEAR, MISR and TR_* stay unmapped until the
+  // counter, MISR and transparent units are built.
+
+  wire sel_read_only = sel_id | sel_status | sel_untested |
+      sel_skip_lo | sel_skip_hi | sel_resume_lo | sel_resume_hi |
+      sel_fail_info | sel_fail_addr | sel_fail_bits0 | sel_fail_bits1 |
+      sel_fail_bits2 | sel_fail_pos_lo | sel_fail_pos_hi;
+
+  wire sel_config = sel_port_en | sel_timeout | sel_pause0 | sel_pause1 |
+      sel_loop0 | sel_loop1 | sel_mask0 | sel_mask1 | sel_mask2 | sel_seed |
+      sel_order;
+
+  wire sel_mapped = sel_read_only | sel_config | sel_ctrl | sel_blocked | sel_fail_pop;
+
+  // ==========================================================================
+  // Write qualification
+  // ==========================================================================
+  wire write_access = bus_valid & bus_write;
+  wire config_refused = sel_config & st_busy;
+
+  assign bus_err = bus_valid & (~sel_mapped | (bus_write & (sel_read_only | config_refused)));
+
+  wire config_write = write_access & ~st_busy;
+  wire ctrl_write = write_access & sel_ctrl & bus_strb[0];
+
+  // ==========================================================================
+  // Configuration registers
+  // ==========================================================================
+  reg [AST_REG_W-1:0] port_en_q;
+  reg [AST_REG_W-1:0] timeout_q;
+  reg [AST_REG_W-1:0] pause0_q;
+  reg [AST_REG_W-1:0] pause1_q;
+  reg [AST_REG_W-1:0] loop0_q;
+  reg [AST_REG_W-1:0] loop1_q;
+  reg [AST_REG_W-1:0] mask0_q;
+  reg [AST_REG_W-1:0] mask1_q;
+  reg [AST_REG_W-1:0] mask2_q;
+  reg [AST_REG_W-1:0] seed_q;
+
+  reg [AST_REG_W-1:0] port_en_next;
+  reg [AST_REG_W-1:0] timeout_next;
+  reg [AST_REG_W-1:0] pause0_next;
+  reg [AST_REG_W-1:0] pause1_next;
+  reg [AST_REG_W-1:0] loop0_next;
+  reg [AST_REG_W-1:0] loop1_next;
+  reg [AST_REG_W-1:0] mask0_next;
+  reg [AST_REG_W-1:0] mask1_next;
+  reg [AST_REG_W-1:0] mask2_next;
+  reg [AST_REG_W-1:0] seed_next;
+
+  always @(*) begin
+    port_en_next = port_en_q;
+    timeout_next = timeout_q;
+    pause0_next = pause0_q;
+    pause1_next = pause1_q;
+    loop0_next = loop0_q;
+    loop1_next = loop1_q;
+    mask0_next = mask0_q;
+    mask1_next = mask1_q;
+    mask2_next = mask2_q;
+    seed_next = seed_q;
+    if (config_write) begin
+      if (sel_port_en) port_en_next = merge_bytes(port_en_q, bus_wdata, bus_strb) & PORT_EN_BITS;
+      if (sel_timeout) timeout_next = merge_bytes(timeout_q, bus_wdata, bus_strb);
+      if (sel_pause0) pause0_next = merge_bytes(pause0_q, bus_wdata, bus_strb);
+      if (sel_pause1) pause1_next = merge_bytes(pause1_q, bus_wdata, bus_strb);
+      if (sel_loop0) loop0_next = merge_bytes(loop0_q, bus_wdata, bus_strb) & LOOP0_BITS;
+      if (sel_loop1) loop1_next = merge_bytes(loop1_q, bus_wdata, bus_strb) & LOOP1_BITS;
+      if (sel_mask0) mask0_next = merge_bytes(mask0_q, bus_wdata, bus_strb);
+      if (sel_mask1) mask1_next = merge_bytes(mask1_q, bus_wdata, bus_strb);
+      if (sel_mask2) mask2_next = merge_bytes(mask2_q, bus_wdata, bus_strb) & MASK2_BITS;
+      if (sel_seed) seed_next = merge_bytes(seed_q, bus_wdata, bus_strb) & SEED_BITS;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_en_q <= PORT_EN_BITS;
+      timeout_q <= AST_GRANT_TIMEOUT_RST;
+      pause0_q  <= AST_PAUSE_RST;
+      pause1_q  <= AST_PAUSE_RST;
+      loop0_q   <= LOOP_RST;
+      loop1_q   <= LOOP_RST;
+      mask0_q   <= {AST_REG_W{1'b0}};
+      mask1_q   <= {AST_REG_W{1'b0}};
+      mask2_q   <= {AST_REG_W{1'b0}};
+      seed_q    <= SEED_RST;
+    end else begin
+      port_en_q <= port_en_next;
+      timeout_q <= timeout_next;
+      pause0_q  <= pause0_next;
+      pause1_q  <= pause1_next;
+      loop0_q   <= loop0_next;
+      loop1_q   <= loop1_next;
+      mask0_q   <= mask0_next;
+      mask1_q   <= mask1_next;
+      mask2_q   <= mask2_next;
+      seed_q    <= seed_next;
+    end
+  end
+
+  // order file
+  wire [FILE_W-1:0] order_next;
+
+  ast_order_file u_order_file (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .wr_en       (config_write & sel_order),
+      .wr_index    (bus_addr[ORDER_SEL_LSB-1:WORD_LSB]),
+      .wr_data     (bus_wdata),
+      .wr_strb     (bus_strb),
+      .entries     (cfg_order),
+      .entries_next(order_next)
+  );
+
+  assign cfg_port_en       = port_en_q[AST_MAX_PORTS-1:0];
+  assign cfg_grant_timeout = timeout_q;
+  assign cfg_pause0        = pause0_q;
+  assign cfg_pause1        = pause1_q;
+  assign cfg_loop0_first   = loop0_q[LOOP_FIRST_LSB+:LOOP0_FIRST_W];
+  assign cfg_loop0_count   = loop0_q[LOOP_COUNT_LSB+:LOOP0_COUNT_W];
+  assign cfg_loop1_first   = loop1_q[LOOP_FIRST_LSB+:LOOP1_FIRST_W];
+  assign cfg_loop1_count   = loop1_q[LOOP_COUNT_LSB+:LOOP1_COUNT_W];
+  assign cfg_mask          = {mask2_q[MASK_HIGH_W-1:0], mask1_q, mask0_q};
+  assign cfg_seed          = seed_q[AST_ADDR_W-1:0];
+
+  // ==========================================================================
+  // Program check
+  // ==========================================================================
+  // The check runs on the values after this cycle's write and is registered,
+  // so a start one cycle after a configuration write sees the new program.
+  wire [AST_ERR_W-1:0] check_err_base;
+  wire check_rerun_ok;
+  wire check_transp_ok;
+
+  ast_prog_check #(
+      .NUM_PORTS (NUM_PORTS),
+      .PORT_WORDS(PORT_WORDS),
+      .PORT_CMUX (PORT_CMUX),
+      .PORT_GROUP(PORT_GROUP)
+  ) u_prog_check (
+      .order      (order_next),
+      .loop0_first(loop0_next[LOOP_FIRST_LSB+:LOOP0_FIRST_W]),
+      .loop0_count(loop0_next[LOOP_COUNT_LSB+:LOOP0_COUNT_W]),
+      .loop1_first(loop1_next[LOOP_FIRST_LSB+:LOOP1_FIRST_W]),
+      .loop1_count(loop1_next[LOOP_COUNT_LSB+:LOOP1_COUNT_W]),
+      .pause0     (pause0_next),
+      .pause1     (pause1_next),
+      .port_en    (port_en_next[AST_MAX_PORTS-1:0]),
+      .err_base   (check_err_base),
+      .rerun_ok   (check_rerun_ok),
+      .transp_ok  (check_transp_ok)
+  );
+
+  reg [AST_ERR_W-1:0] err_base_q;
+  reg rerun_ok_q;
+  reg transp_ok_q;
+
+  // The reset values are the check of the power-on configuration: the March
+  // C- program passes every rule, its first entry is a plain write element,
+  // and its initial write is not in transparent form.
+  localparam [AST_ERR_W-1:0] POR_ERR_BASE  = AST_ERR_NONE;
+  localparam                 POR_RERUN_OK  = 1'b1;
+  localparam                 POR_TRANSP_OK = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_base_q  <= POR_ERR_BASE;
+      rerun_ok_q  <= POR_RERUN_OK;
+      transp_ok_q <= POR_TRANSP_OK;
+    end else begin
+      err_base_q  <= check_err_base;
+      rerun_ok_q  <= check_rerun_ok;
+      transp_ok_q <= check_transp_ok;
+    end
+  end
+
+  // ==========================================================================
+  // CTRL and commands
+  // ==========================================================================
+  reg [1:0] mode_q;
+  reg transp_q;
+  reg por_sample_q;
+
+  // MODE and TRANSPARENT keep their values while busy
+  wire ctrl_fields_write = ctrl_write & ~st_busy;
+  wire [1:0] mode_next = ctrl_fields_write ? bus_wdata[CTRL_MODE_LSB+:2] : mode_q;
+  wire transp_next = ctrl_fields_write ? bus_wdata[CTRL_TRANSP_BIT] : transp_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_q       <= AST_MODE_NORMAL;
+      transp_q     <= 1'b0;
+      por_sample_q <= 1'b0;
+    end else begin
+      mode_q       <= mode_next;
+      transp_q     <= transp_next;
+      por_sample_q <= por_start;
+    end
+  end
+
+  wire write_start = ctrl_write & bus_wdata[CTRL_START_BIT];
+  wire write_abort = ctrl_write & bus_wdata[CTRL_ABORT_BIT];
+  wire write_continue = ctrl_write & bus_wdata[CTRL_CONTINUE_BIT];
+  wire por_rise = por_start & ~por_sample_q;
+
+  // of the command bits written together, ABORT alone acts when busy and
+  // START alone when idle
+  assign cmd_start = (write_start & ~(st_busy & write_abort)) | por_rise;
+  assign cmd_abort = write_abort & st_busy;
+  assign cmd_continue = write_continue & st_busy & ~write_abort;
+  assign cmd_mode = mode_next;
+  assign cmd_transparent = transp_next;
+
+  always @(*) begin
+    if (err_base_q != AST_ERR_NONE) cmd_start_err = err_base_q;
+    else if (mode_next == MODE_REFUSED ||
+             (transp_next && mode_next != AST_MODE_NORMAL) ||
+             (mode_next == AST_MODE_RERUN && !rerun_ok_q))
+      cmd_start_err = AST_ERR_MODE;
+    else if (transp_next && !transp_ok_q) cmd_start_err = AST_ERR_TRANSP;
+    else cmd_start_err = AST_ERR_NONE;
+  end
+
+  // ==========================================================================
+  // BLOCKED and FAIL_POP
+  // ==========================================================================
+  reg [AST_MAX_PORTS-1:0] blocked_q;
+
+  wire [AST_MAX_PORTS-1:0] blocked_clear =
+      (write_access & sel_blocked & bus_strb[0]) ? bus_wdata[AST_MAX_PORTS-1:0] : {AST_MAX_PORTS{1'b0}};
+
+  // a blocked pulse at the clearing edge stays recorded
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) blocked_q <= {AST_MAX_PORTS{1'b0}};
+    else blocked_q <= ((blocked_q & ~blocked_clear) | blocked) & EXIST_PORTS;
+  end
+
+  assign pop = write_access & sel_fail_pop & bus_strb[0] & bus_wdata[0] & head_valid;
+
+  // ==========================================================================
+  // Read data
+  // ==========================================================================
+  wire [AST_REG_W-1:0] status_value = {
+    {(AST_REG_W - 16 - AST_FIFO_CNT_W) {1'b0}},
+    fifo_count,
+    st_timeout,
+    st_group,
+    st_err,
+    st_fail_seen,
+    st_aborted,
+    overflow,
+    st_wait_drain,
+    st_stopped,
+    st_pass,
+    st_done,
+    st_busy
+  };
+
+  reg [AST_REG_W-1:0] fail_info_value;
+
+  always @(*) begin
+    fail_info_value = {AST_REG_W{1'b0}};
+    fail_info_value[0+:AST_PORT_W] = head_port;
+    fail_info_value[INFO_ENTRY_LSB+:AST_ENTRY_W] = head_entry;
+    fail_info_value[INFO_INDEX_LSB+:AST_OPIDX_W] = head_index;
+    fail_info_value[INFO_LOOP0_LSB+:AST_LOOP0_W] = head_loop0;
+    fail_info_value[INFO_LOOP1_LSB+:AST_LOOP1_W] = head_loop1;
+    fail_info_value[INFO_VALID_BIT] = 1'b1;
+  end
+
+  function [AST_REG_W-1:0] position_high;
+    input [NUM_HIGH_W-1:0] num_high;
+    input [AST_PORT_W-1:0] port;
+    input valid;
+    begin
+      position_high = {AST_REG_W{1'b0}};
+      position_high[NUM_HIGH_W-1:0] = num_high;
+      position_high[REG_PORT_LSB+:AST_PORT_W] = port;
+      position_high[RESUME_VALID_BIT] = valid;
+    end
+  endfunction
+
+  localparam integer PORTS_PAD_W = AST_REG_W - AST_MAX_PORTS;
+
+  reg [AST_REG_W-1:0] head_value;
+  reg [AST_REG_W-1:0] read_value;
+
+  always @(*) begin
+    head_value = {AST_REG_W{1'b0}};
+    if (sel_fail_info) head_value = fail_info_value;
+    if (sel_fail_addr) head_value = {{(AST_REG_W - AST_ADDR_W) {1'b0}}, head_addr};
+    if (sel_fail_bits0) head_value = head_bits[0+:AST_REG_W];
+    if (sel_fail_bits1) head_value = head_bits[AST_REG_W+:AST_REG_W];
+    if (sel_fail_bits2)
+      head_value = {{(AST_REG_W - MASK_HIGH_W) {1'b0}}, head_bits[AST_DATA_W-1:2*AST_REG_W]};
+    if (sel_fail_pos_lo) head_value = head_num[0+:AST_REG_W];
+    if (sel_fail_pos_hi)
+      head_value = {{(AST_REG_W - NUM_HIGH_W) {1'b0}}, head_num[AST_OPNUM_W-1:AST_REG_W]};
+    if (!head_valid) head_value = {AST_REG_W{1'b0}};
+  end
+
+  always @(*) begin
+    read_value = head_value;
+    if (sel_id) read_value = ID_VALUE;
+    if (sel_ctrl)
+      read_value = {{(AST_REG_W - CTRL_TRANSP_BIT - 1) {1'b0}}, transp_q, mode_q, 4'b0000};
+    if (sel_status) read_value = status_value;
+    if (sel_port_en) read_value = port_en_q;
+    if (sel_untested) read_value = {{PORTS_PAD_W{1'b0}}, st_untested & EXIST_PORTS};
+    if (sel_blocked) read_value = {{PORTS_PAD_W{1'b0}}, blocked_q};
+    if (sel_timeout) read_value = timeout_q;
+    if (sel_pause0) read_value = pause0_q;
+    if (sel_pause1) read_value = pause1_q;
+    if (sel_loop0) read_value = loop0_q;
+    if (sel_loop1) read_value = loop1_q;
+    if (sel_mask0) read_value = mask0_q;
+    if (sel_mask1) read_value = mask1_q;
+    if (sel_mask2) read_value = mask2_q;
+    if (sel_seed) read_value = seed_q;
+    if (sel_order)
+      read_value = cfg_order[bus_addr[ORDER_SEL_LSB-1:WORD_LSB]*AST_ENTRY_BITS+:AST_ENTRY_BITS];
+    if (sel_skip_lo) read_value = skip_pos[POS_NUM_LSB+:AST_REG_W];
+    if (sel_skip_hi)
+      read_value = position_high(skip_pos[AST_POS_W-1-:NUM_HIGH_W], skip_pos[AST_PORT_W-1:0], 1'b0);
+    if (sel_resume_lo) read_value = resume_pos[POS_NUM_LSB+:AST_REG_W];
+    if (sel_resume_hi)
+      read_value = position_high(
+        resume_pos[AST_POS_W-1-:NUM_HIGH_W], resume_pos[AST_PORT_W-1:0], resume_valid
+      );
+  end
+
+  always @(*) begin
+    bus_rdata = (bus_valid & ~bus_write) ? read_value : {AST_REG_W{1'b0}};
+  end
+
+endmodule
