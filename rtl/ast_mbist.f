@@ -13,5 +13,7 @@ rtl/ast_rnd_fn.v
 rtl/ast_data_gen.v
 rtl/ast_collar.v
 rtl/ast_compare.v
+rtl/ast_fifo_store.v
 rtl/ast_fail_fifo.v
 rtl/ast_mbist.v
+rtl/ast_lookahead.v

@@ -1,0 +1,39 @@
+# ============================================================================
+# seq_issue.sby : one op issues every running cycle of a looped program
+# ============================================================================
+# Unbounded proof by property-directed reachability (abc pdr) at the 4-bit
+# (cluster 0) and 6-bit (cluster 1) test geometries. The address generator
+# is replaced by a harness-local counter over the group's words, which is all
+# the sequencer observes of it (ag_last). The cover task runs one whole pass
+# at the 4-bit geometry, so the proof is not vacuous.
+
+[tasks]
+a4
+a6
+cover
+
+[options]
+a4: mode prove
+a6: mode prove
+cover: mode cover
+cover: depth 160
+
+[engines]
+a4: abc pdr
+a6: abc pdr
+cover: smtbmc yices
+
+[script]
+a4: read_slang -D FORMAL -G CLUSTER=0 ast_element_rom.v ast_lookahead.v ast_sequencer.v seq_issue_top.sv --top seq_issue_top
+cover: read_slang -D FORMAL -G CLUSTER=0 ast_element_rom.v ast_lookahead.v ast_sequencer.v seq_issue_top.sv --top seq_issue_top
+a6: read_slang -D FORMAL -G CLUSTER=1 ast_element_rom.v ast_lookahead.v ast_sequencer.v seq_issue_top.sv --top seq_issue_top
+prep -top seq_issue_top
+
+[files]
+../../../rtl/ast_defs.vh
+../../../rtl/ast_cfg_fn.vh
+../../../dv/include/ast_cluster_cfg.vh
+../../../rtl/ast_element_rom.v
+../../../rtl/ast_lookahead.v
+../../../rtl/ast_sequencer.v
+seq_issue_top.sv

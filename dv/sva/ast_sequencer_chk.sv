@@ -1,0 +1,227 @@
+// ============================================================================
+// ast_sequencer_chk.sv : sequencer handshake, issue and timing assertions
+// ============================================================================
+
+module ast_sequencer_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic [511:0] cfg_order,
+    input logic [ 31:0] cfg_pause0,
+    input logic [ 31:0] cfg_pause1,
+    input logic         cmd_abort,
+    input logic         stop_fs,
+    input logic [  7:0] hold_req,
+    input logic [  7:0] hold_ack,
+    input logic [  7:0] test_mode,
+    input logic [  2:0] ag_order,
+    input logic         ag_down,
+    input logic [  4:0] ag_i,
+    input logic         ag_load,
+    input logic         ag_step,
+    input logic         ag_last,
+    input logic         op_valid_is,
+    input logic [  7:0] op_ports_is,
+    input logic [ 39:0] op_num_is,
+    input logic [  1:0] grp_lat,
+    input logic [  1:0] run_mode,
+    input logic         pass_start,
+    input logic         resume_set,
+    input logic [ 39:0] resume_op,
+    input logic         st_busy,
+    input logic         st_done,
+    input logic         st_stopped,
+    input logic         st_wait_drain,
+    input logic         st_aborted,
+    input logic [  2:0] state,
+    input logic         running,
+    input logic         stopping,
+    input logic         stop_hit,
+    input logic         abort_now,
+    input logic         want_head,
+    input logic         issue_done,
+    input logic         head_valid,
+    input logic         take_pause,
+    input logic [ 31:0] head_pause_len,
+    input logic         pausing,
+    input logic         cur_valid,
+    input logic         cur_addr_done,
+    input logic         head_end,
+    input logic         head_pauses
+);
+
+  // --------------------------------------------------------------------------
+  // Observers
+  // --------------------------------------------------------------------------
+  // cycles since the last op in stage I, saturating
+  logic [ 7:0] since_op;
+  // a pause is running and its length
+  logic        pause_open;
+  logic [31:0] pause_len;
+  logic [31:0] pause_gap;
+  // the current pass has issued at least one op
+  logic        pass_has_op;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_op    <= 8'hFF;
+      pause_open  <= 1'b0;
+      pause_len   <= 32'd0;
+      pause_gap   <= 32'd0;
+      pass_has_op <= 1'b0;
+    end else begin
+      if (op_valid_is) since_op <= 8'd0;
+      else if (since_op != 8'hFF) since_op <= since_op + 8'd1;
+
+      if (take_pause) begin
+        pause_open <= 1'b1;
+        pause_len  <= head_pause_len;
+        pause_gap  <= 32'd0;
+      end else if (pause_open && op_valid_is) begin
+        pause_open <= 1'b0;
+      end else if (pause_open) begin
+        pause_gap <= pause_gap + 32'd1;
+      end
+
+      if (pass_start) pass_has_op <= 1'b0;
+      else if (op_valid_is) pass_has_op <= 1'b1;
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // --------------------------------------------------------------------------
+  // Hold handshake
+  // --------------------------------------------------------------------------
+  a_test_mode_held :
+  assert property ((test_mode & ~hold_req) == 8'd0);
+
+  a_grant_needs_ack :
+  assert property ($rose(
+      |test_mode
+  ) |-> $past(
+      hold_req != 8'd0 && (hold_ack & hold_req) == hold_req
+  ));
+
+  a_test_mode_whole_group :
+  assert property ($rose(|test_mode) |-> test_mode == hold_req);
+
+  a_hold_group_switch :
+  assert property (hold_req != $past(
+      hold_req
+  ) |-> hold_req == 8'd0 || $past(
+      hold_req
+  ) == 8'd0 || (hold_req & $past(
+      hold_req
+  )) == 8'd0);
+
+  a_issue_in_test_mode :
+  assert property (op_valid_is |-> op_ports_is != 8'd0 && (test_mode & op_ports_is) == op_ports_is);
+
+  // --------------------------------------------------------------------------
+  // Status
+  // --------------------------------------------------------------------------
+  a_busy_done :
+  assert property (!(st_busy && st_done));
+  a_halt_busy :
+  assert property ((st_stopped || st_wait_drain) |-> st_busy);
+  a_halt_one :
+  assert property (!(st_stopped && st_wait_drain));
+  a_no_issue_halted :
+  assert property ((st_stopped || st_wait_drain) |-> !op_valid_is);
+  a_no_issue_idle :
+  assert property (!st_busy |-> !op_valid_is);
+
+  // --------------------------------------------------------------------------
+  // Issue
+  // --------------------------------------------------------------------------
+  // The look-ahead has the next segment ready whenever issue asks for it.
+  a_lookahead_ready :
+  assert property (running && !stop_hit && want_head |-> head_valid);
+
+  // Between the first and last op of a pass an op issues every cycle,
+  // except for pause cycles and after a stop.
+  a_one_op_per_cycle :
+  assert property (
+      running && !stop_hit && !abort_now && cur_valid &&
+          !(cur_addr_done && ag_last && (head_end || head_pauses)) |=> op_valid_is);
+
+  a_op_after_grant :
+  assert property ($rose(|test_mode) && cfg_order[31:30] == 2'd0 |=> op_valid_is);
+
+  a_op_numbers :
+  assert property (op_valid_is && $past(
+      op_valid_is
+  ) && !$past(
+      pass_start
+  ) |-> op_num_is == $past(
+      op_num_is
+  ) + 40'd1);
+
+  // The next segment is shown to the address generator a cycle before its load.
+  a_ag_setup :
+  assert property (ag_load |-> $past(
+      head_valid
+  ) && $stable(
+      ag_order
+  ) && $stable(
+      ag_down
+  ) && $stable(
+      ag_i
+  ));
+
+  a_ag_strobes :
+  assert property (!(ag_load && ag_step));
+
+  // --------------------------------------------------------------------------
+  // Pauses
+  // --------------------------------------------------------------------------
+  a_pause_not_long :
+  assert property (pause_open && !op_valid_is |-> pause_gap < pause_len);
+  a_pause_exact :
+  assert property (pause_open && op_valid_is |-> pause_gap == pause_len);
+
+  // --------------------------------------------------------------------------
+  // Stop, abort and release
+  // --------------------------------------------------------------------------
+  a_stop_blocks_issue :
+  assert property (stopping |-> !op_valid_is);
+
+  a_stop_edge :
+  assert property (stop_fs && running && run_mode != 2'd0 |=> !op_valid_is);
+
+  a_halt_after_drain :
+  assert property ($rose(st_stopped || st_wait_drain) |-> since_op >= 8'(grp_lat) + 8'd4 - 8'd1);
+
+  a_resume_set_halts :
+  assert property (resume_set |=> st_stopped || st_wait_drain);
+
+  a_resume_op :
+  assert property (resume_set && pass_has_op |-> resume_op == op_num_is + 40'd1);
+
+  for (genvar lat = 0; lat < 4; lat++) begin : g_lat
+    a_abort_release :
+    assert property (
+        abort_now && grp_lat == lat |->
+            ##2 (!op_valid_is) [* (lat + 3)]
+            ##1 (hold_req == 8'd0 && st_done && st_aborted && !st_busy));
+
+    a_abort_held :
+    assert property (abort_now && grp_lat == lat |-> ##(lat+4) hold_req != 8'd0);
+
+    a_release_timing :
+    assert property ($fell(
+        |test_mode
+    ) && !st_aborted && $past(
+        grp_lat
+    ) == lat && $past(
+        pass_has_op
+    ) |-> $past(
+        op_valid_is, lat + 4
+    ) && since_op == 8'(lat + 3));
+  end
+
+endmodule
+
+bind ast_sequencer ast_sequencer_chk u_ast_sequencer_chk (.*);
