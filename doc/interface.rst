@@ -571,6 +571,76 @@ reads one entry per cycle, and every element lasts at least 16 cycles, so the
 next element is always resolved in time. A pause is always followed directly
 by an element, so two pauses never run back to back.
 
+Shipped programs
+================
+
+The programs below are delivered as order-file images. Unlisted entries are
+END (0xC0000000). The register values they need are given with them.
+
+Power-on March C- is the reset value of the order file (k = 10).
+
+The decoder-open program runs March C- elements over the up and down 2^i
+orders for every address bit, so each address follows its neighbour in bit i
+once in each direction. LOOP1 is 0x00000000 (FIRST 0, COUNT every address
+bit). Its k is ``1 + 8A + 1`` for a group of address width A.
+
+=====  ============  ==================================
+Entry  Value         Meaning
+=====  ============  ==================================
+0      0x00000000    up (w0), linear
+1      0x00000304    up (r0 w1), 2^i
+2      0x00000305    up (r1 w0), 2^i
+3      0x00000324    down (r0 w1), 2^i
+4      0x00000325    down (r1 w0), 2^i
+5      0x40000011    LOOP level 1 to entry 1
+6      0x00000002    up (r0), linear
+=====  ============  ==================================
+
+The NPSF program runs March C- in automaton order with random inversion, so
+the neighbourhood of each cell sees pseudo-random patterns (k = 10). It needs
+power-of-two row counts.
+
+=====  ============  ==================================
+Entry  Value         Meaning
+=====  ============  ==================================
+0      0x00000540    up (w0), automaton, inverted
+1      0x00000544    up (r0 w1)
+2      0x00000545    up (r1 w0)
+3      0x00000564    down (r0 w1)
+4      0x00000565    down (r1 w0)
+5      0x00000542    up (r0)
+=====  ============  ==================================
+
+The retention program writes a background, waits PAUSE0 cycles, reads and
+inverts, waits PAUSE1 cycles and reads the inverse (k = 4). PAUSE0 and PAUSE1
+hold the retention time in cycles (96,000,000 for one second at 96 MHz).
+
+=====  ============  ==================================
+Entry  Value         Meaning
+=====  ============  ==================================
+0      0x00000000    up (w0)
+1      0x80000000    PAUSE, PAUSE0
+2      0x00000004    up (r0 w1)
+3      0x80000001    PAUSE, PAUSE1
+4      0x00000003    up (r1)
+=====  ============  ==================================
+
+The mask test checks every bit write enable with the even, odd and MASK
+classes (k = 13). MASK should hold a pattern that is neither all even nor all
+odd bits, for example 0x00F0F.
+
+=====  ============  ==================================
+Entry  Value         Meaning
+=====  ============  ==================================
+0      0x00000000    up (w0)
+1      0x0000000F    up (w1e r(e1 o0))
+2      0x00000010    up (w1o r1)
+3      0x00000011    up (w0e r(e0 o1))
+4      0x00000012    up (w0o r0)
+5      0x00000013    up (wm1 r(m1 u0))
+6      0x00000014    up (wm0 r0)
+=====  ============  ==================================
+
 Address orders
 ==============
 
@@ -626,10 +696,13 @@ Code   Background      Bit value
 =====  ==============  ==============================================
 
 The data bit is ``bg XOR pol XOR (INV AND rnd(a))``, where ``pol`` is PA for
-class A bits and PB for class B bits. ``rnd(a)`` is the parity of
-``T16(a XOR SEED)``, where ``T16`` is one forward step of the 16-cell automaton
-of the rule table. Write data bits at or above a port's WIDTH are 0 on the
-memory pins.
+class A bits and PB for class B bits. With ``y = a XOR SEED`` (16 bits) and
+``z = T16(y)``, where ``T16`` is one forward step of the 16-cell automaton of
+the rule table, ``rnd(a)`` is the parity of ``z AND rotr(y, 5)``: the XOR over
+m of ``z[m] AND y[(m + 5) mod 16]``. The product makes ``rnd`` a quadratic
+function of the address, so neighbouring cells get unrelated inversions, which
+a parity of address bits alone would not give. Write data bits at or above a
+port's WIDTH are 0 on the memory pins.
 
 Run control
 ===========
@@ -793,17 +866,24 @@ Counters and MISR
 
 Per port the block counts failing reads (FAIL_TOTAL) and failing rows
 (FAIL_ROWS, a failing read whose row differs from that port's previous failing
-row in the same element). For the port selected by IO_SELECT it counts failing
-reads per data bit (IO_COUNT, 16-bit saturating). FAIL_TOTAL and FAIL_ROWS
-saturate at 2^32-1. In stop-on-fail and rerun-and-skip modes only stored
-records are counted, so a rerun never counts a failing read twice. In normal
-mode every failing read is counted, including those after OVERFLOW. An
-accepted start does not clear the counters. COUNT_CLEAR does, and takes
-effect at its write edge.
+row in the same element). The previous failing row is forgotten at every
+element start and at every pass start. For the port selected by IO_SELECT it
+counts failing reads per data bit (IO_COUNT, 16-bit saturating). FAIL_TOTAL
+and FAIL_ROWS saturate at 2^32-1. In stop-on-fail and rerun-and-skip modes
+only stored records are counted, so a rerun never counts a failing read
+twice. In normal mode every failing read is counted, including those after
+OVERFLOW. Counters update at stage F. An accepted start does not clear the
+counters. COUNT_CLEAR does, and takes effect at its write edge. IO_SELECT
+written while busy is refused.
 
-The MISR is 72 bits with a primitive feedback polynomial. It has a forward
-step and an exact inverse step, and is used by the transparent engine. MISR0
-to MISR2 show its state after the last transparent run.
+The MISR is 72 bits. Its forward step with input word ``d`` is
+``s' = L(s) XOR d`` with ``L(s) = (s << 1) XOR (s[71] ? P : 0)``, kept to 72
+bits, where P holds the low terms of the primitive polynomial
+``x^72 + x^66 + x^25 + x^19 + 1`` (P has bits 66, 25, 19 and 0 set). The
+inverse step is exact: with ``t = s' XOR d``, ``s[71] = t[0]`` and
+``s = ((t XOR (t[0] ? P : 0)) >> 1)`` with bit 71 set to ``t[0]``. Read data
+enters the MISR zero-extended to 72 bits. MISR0 to MISR2 show the state at the
+end of the last transparent element.
 
 Transparent mode
 ================
@@ -811,45 +891,66 @@ Transparent mode
 The transparent test checks one port's slice of S consecutive words while
 the memory keeps its content. TR_CTRL holds the port in bits 2:0 and the size
 code in bits 6:4 (S = 16 << code, codes 0 to 4). TR_BASE holds the slice base
-(a multiple of S, lower bits are ignored). A run with CTRL.TRANSPARENT set:
+(a multiple of S, lower bits are ignored and read 0). PORT_EN, LOOP and PAUSE
+registers are not used. Only the selected port is held. A run with
+CTRL.TRANSPARENT set goes through these steps.
 
-1. Holds the port. The window starts at the grant edge.
-2. Runs a prediction pass of S reads in the program's order, up. A MISR
-   compacts the content c and a second one its complement, giving u(c) and
-   u(~c).
-3. Runs the transparent march. Polarity 0 stands for the original content of
-   an address and polarity 1 for its complement. A write writes the read
-   data of its address from the same element, inverted as the op requires.
-   Each write is deferred by a fixed lag of D addresses: the engine issues D
-   reads, then alternates write(a - D) and read(a), then D writes, so an
-   element with a read and a write still takes exactly 2S cycles. Within D
-   addresses the op order therefore differs from the march, which weakens
-   coupling-fault coverage between cells fewer than D addresses apart.
-4. Checks a signature per element. An up element runs the MISR forward from 0
-   and must end at u(c) or u(~c) by its read polarity. A down element starts
-   at that value, steps with the inverse and must end at 0. A mismatch sets
-   TR_STATUS.MISMATCH and stores one fail record with the element's entry
-   and the slice base as address.
-5. Releases the port and advances TR_BASE by S, wrapping at WORDS.
+1. It holds the port. The window starts at the grant edge ``g``.
+2. It runs a prediction pass of S reads in the program's order, up. The MISR
+   compacts the content c, and a second MISR compacts its complement
+   (``NOT c`` below the port's WIDTH), giving u(c) and u(~c).
+3. It runs the transparent march, element by element. Polarity 0 stands for
+   the original content of an address and polarity 1 for its complement. A
+   write writes the read data of its address from the same element, inverted
+   when the write's polarity differs from the read's. Each write is deferred
+   by a fixed lag of D = 8 addresses: the engine issues D reads, then
+   alternates write(a - D) and read(a), then issues D writes, so an element
+   with a read and a write takes exactly 2S cycles and a read-only element S
+   cycles. Within D addresses the op order therefore differs from the march,
+   which weakens coupling-fault coverage between cells fewer than D addresses
+   apart in the visit order.
+4. It checks a signature per element over the element's reads, in visit
+   order. An up element runs the MISR forward from 0 and must end at u(c) or
+   u(~c) by its read polarity. A down element starts at that value, steps
+   with the inverse and must end at 0. A mismatch sets TR_STATUS.MISMATCH,
+   sets FAIL_SEEN and stores one fail record: port, the slice base as address,
+   the signature difference (final state XOR expected) as failing bits, the
+   element's entry, op index 0, loop counters 0 and the op number of the
+   element's last read.
+5. It releases the port and advances TR_BASE by S, wrapping at WORDS.
 
-TR_WINDOW holds the hold window of the last run in cycles, from the grant
-edge to the release edge. It is at most ``(k+1)*S + 16``.
+The order is the one fixed ORDER of the program's elements, applied to the
+slice as an S-word space with one column (addresses ``base + order(i)``).
+Orders 0 (linear), 2 (complement), 4 (Gray) and 5 (automaton with log2(S)
+cells) are permitted. Orders 1 and 3 are refused with code 8.
+
+There is no idle cycle between the prediction pass and the first element or
+between elements. The release edge is ``g + S + k*S + Lg + 4``, where k is
+the number of ops per address of the program. TR_WINDOW holds ``r - g`` of the
+last run, which is at most ``(k+1)*S + 16``.
 
 A transparent program must meet every rule below, or start is refused with
 code 8. Content polarity is tracked from 0 through the program.
 
 * Every entry before END is an ELEMENT. No LOOP or PAUSE entry is allowed, so
   the hold stays bounded.
-* Every ELEMENT uses the same fixed ORDER, and INV is 0.
+* Every ELEMENT uses the same fixed ORDER (0, 2, 4 or 5), and INV is 0.
 * Each element is one read, or one read then one write.
 * Every op has class ALL.
 * A read's polarity equals the current content polarity.
 * A write sets the content polarity to its own.
 * The content polarity is 0 after the last element.
+* S is at most the port's WORDS, and MODE is 0.
 
-ABORT after the grant is held until the transparent run ends, because the run
-is bounded and stopping mid-march would leave inverted words. An ``rst_n``
-during the hold leaves the slice content undefined.
+TR_STATUS holds MISMATCH in bit 0 (a signature differed in the last run) and
+ABORT_HELD in bit 1 (an ABORT arrived during the hold and was held until the
+end). Both are cleared by an accepted start. PASS of a transparent run is 1
+when it completed with MISMATCH 0.
+
+ABORT before the grant ends the run at once, as in a march run. ABORT after
+the grant is held until the transparent run ends, because the run is bounded
+and stopping mid-march would leave inverted words. An ``rst_n`` during the
+hold leaves the slice content undefined.
 
 Serial test data register
 =========================
