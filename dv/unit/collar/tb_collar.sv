@@ -2,7 +2,7 @@
 // tb_collar.sv : collar bypass, M register, capture and blocking
 // ============================================================================
 
-module tb;
+module tb_collar;
 
   localparam int DATA_W = 72;
   localparam int ADDR_W = 16;

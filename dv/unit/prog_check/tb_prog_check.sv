@@ -2,7 +2,7 @@
 // tb_prog_check.sv : program check and element ROM unit test
 // ============================================================================
 
-module tb;
+module tb_prog_check;
 
   localparam integer CLUSTER = 4;
   `include "ast_defs.vh"

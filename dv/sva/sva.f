@@ -1,0 +1,6 @@
+dv/sva/ast_access_chk.sv
+dv/sva/ast_collar_chk.sv
+dv/sva/ast_fail_fifo_chk.sv
+dv/sva/ast_apb_regs_chk.sv
+dv/sva/ast_sequencer_chk.sv
+dv/sva/ast_addr_gen_chk.sv
