@@ -16,6 +16,7 @@ localparam integer AST_CLUSTER_MIX8 = 4;
 localparam integer AST_CLUSTER_TR8  = 5;
 localparam integer AST_CLUSTER_G2   = 6;
 localparam integer AST_CLUSTER_ST4  = 7;
+localparam integer AST_CLUSTER_TR256 = 8;
 
 // ----------------------------------------------------------------------------
 // Tables, port 0 in the low field
@@ -85,10 +86,20 @@ localparam [8*AST_CFG_WIDTH_W-1:0] AST_ST4_WIDTH  = {7'd0,  7'd0,  7'd0,  7'd0, 
 localparam [8*AST_CFG_LAT_W-1:0]   AST_ST4_LAT    = {2'd0,  2'd0,  2'd0,  2'd0,  2'd1,   2'd3,   2'd2,   2'd1};
 localparam [8*AST_CFG_GROUP_W-1:0] AST_ST4_GROUP  = {3'd0,  3'd0,  3'd0,  3'd0,  3'd3,   3'd2,   3'd1,   3'd0};
 
+
+// 256 words per latency, transparent slices up to S 256
+localparam integer                 AST_TR256_PORTS = 3;
+localparam [8*AST_CFG_WORDS_W-1:0] AST_TR256_WORDS = {17'd0, 17'd0, 17'd0, 17'd0, 17'd0, 17'd256, 17'd256, 17'd256};
+localparam [8*AST_CFG_CMUX_W-1:0]  AST_TR256_CMUX  = {6'd0,  6'd0,  6'd0,  6'd0,  6'd0,  6'd4,    6'd4,    6'd4};
+localparam [8*AST_CFG_WIDTH_W-1:0] AST_TR256_WIDTH = {7'd0,  7'd0,  7'd0,  7'd0,  7'd0,  7'd40,   7'd16,   7'd72};
+localparam [8*AST_CFG_LAT_W-1:0]   AST_TR256_LAT   = {2'd0,  2'd0,  2'd0,  2'd0,  2'd0,  2'd3,    2'd2,    2'd1};
+localparam [8*AST_CFG_GROUP_W-1:0] AST_TR256_GROUP = {3'd0,  3'd0,  3'd0,  3'd0,  3'd0,  3'd2,    3'd1,    3'd0};
+
 // ----------------------------------------------------------------------------
 // Selection by CLUSTER
 // ----------------------------------------------------------------------------
 localparam integer AST_NUM_PORTS =
+    (CLUSTER == AST_CLUSTER_TR256) ? AST_TR256_PORTS :
     (CLUSTER == AST_CLUSTER_A6)   ? AST_A6_PORTS   :
     (CLUSTER == AST_CLUSTER_L2)   ? AST_L2_PORTS   :
     (CLUSTER == AST_CLUSTER_L3)   ? AST_L3_PORTS   :
@@ -98,6 +109,7 @@ localparam integer AST_NUM_PORTS =
     (CLUSTER == AST_CLUSTER_ST4)  ? AST_ST4_PORTS  : AST_A4_PORTS;
 
 localparam [8*AST_CFG_WORDS_W-1:0] AST_PORT_WORDS =
+    (CLUSTER == AST_CLUSTER_TR256) ? AST_TR256_WORDS :
     (CLUSTER == AST_CLUSTER_A6)   ? AST_A6_WORDS   :
     (CLUSTER == AST_CLUSTER_L2)   ? AST_L2_WORDS   :
     (CLUSTER == AST_CLUSTER_L3)   ? AST_L3_WORDS   :
@@ -107,6 +119,7 @@ localparam [8*AST_CFG_WORDS_W-1:0] AST_PORT_WORDS =
     (CLUSTER == AST_CLUSTER_ST4)  ? AST_ST4_WORDS  : AST_A4_WORDS;
 
 localparam [8*AST_CFG_CMUX_W-1:0] AST_PORT_CMUX =
+    (CLUSTER == AST_CLUSTER_TR256) ? AST_TR256_CMUX :
     (CLUSTER == AST_CLUSTER_A6)   ? AST_A6_CMUX    :
     (CLUSTER == AST_CLUSTER_L2)   ? AST_L2_CMUX    :
     (CLUSTER == AST_CLUSTER_L3)   ? AST_L3_CMUX    :
@@ -116,6 +129,7 @@ localparam [8*AST_CFG_CMUX_W-1:0] AST_PORT_CMUX =
     (CLUSTER == AST_CLUSTER_ST4)  ? AST_ST4_CMUX   : AST_A4_CMUX;
 
 localparam [8*AST_CFG_WIDTH_W-1:0] AST_PORT_WIDTH =
+    (CLUSTER == AST_CLUSTER_TR256) ? AST_TR256_WIDTH :
     (CLUSTER == AST_CLUSTER_A6)   ? AST_A6_WIDTH   :
     (CLUSTER == AST_CLUSTER_L2)   ? AST_L2_WIDTH   :
     (CLUSTER == AST_CLUSTER_L3)   ? AST_L3_WIDTH   :
@@ -125,6 +139,7 @@ localparam [8*AST_CFG_WIDTH_W-1:0] AST_PORT_WIDTH =
     (CLUSTER == AST_CLUSTER_ST4)  ? AST_ST4_WIDTH  : AST_A4_WIDTH;
 
 localparam [8*AST_CFG_LAT_W-1:0] AST_PORT_LAT =
+    (CLUSTER == AST_CLUSTER_TR256) ? AST_TR256_LAT :
     (CLUSTER == AST_CLUSTER_A6)   ? AST_A6_LAT     :
     (CLUSTER == AST_CLUSTER_L2)   ? AST_L2_LAT     :
     (CLUSTER == AST_CLUSTER_L3)   ? AST_L3_LAT     :
@@ -134,6 +149,7 @@ localparam [8*AST_CFG_LAT_W-1:0] AST_PORT_LAT =
     (CLUSTER == AST_CLUSTER_ST4)  ? AST_ST4_LAT    : AST_A4_LAT;
 
 localparam [8*AST_CFG_GROUP_W-1:0] AST_PORT_GROUP =
+    (CLUSTER == AST_CLUSTER_TR256) ? AST_TR256_GROUP :
     (CLUSTER == AST_CLUSTER_A6)   ? AST_A6_GROUP   :
     (CLUSTER == AST_CLUSTER_L2)   ? AST_L2_GROUP   :
     (CLUSTER == AST_CLUSTER_L3)   ? AST_L3_GROUP   :
