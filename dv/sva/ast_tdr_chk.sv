@@ -1,0 +1,195 @@
+// ============================================================================
+// ast_tdr_chk.sv : serial register handshake assertions
+// ============================================================================
+
+// ============================================================================
+// tck side
+// ============================================================================
+module ast_tdr_chk (
+    input logic        tck,
+    input logic        tdr_rst_n,
+    input logic        link_rst_n,
+    input logic        core_up,
+    input logic        capture,
+    input logic        shift,
+    input logic        update,
+    input logic        issue,
+    input logic        drop,
+    input logic        pending,
+    input logic        complete,
+    input logic        req_q,
+    input logic [42:0] cmd_q,
+    input logic [43:0] shift_q,
+    input logic        valid_q,
+    input logic        overrun_q,
+    input logic        tdo
+);
+
+  default clocking cb @(posedge tck);
+  endclocking
+
+  default disable iff (!link_rst_n);
+
+  // ==========================================================================
+  // Request toggle
+  // ==========================================================================
+  a_toggle_only_on_issue :
+  assert property ($changed(req_q) |-> $past(issue))
+  else $error("request toggled without an issued command");
+
+  a_issue_when_idle :
+  assert property (issue |-> !pending && core_up)
+  else $error("command issued while one is pending or the clk side is in reset");
+
+  a_command_held_while_pending :
+  assert property (pending && !issue |=> $stable(cmd_q))
+  else $error("command changed while its request was outstanding");
+
+  a_one_request_outstanding :
+  assert property (pending |-> !issue)
+  else $error("second request issued before the acknowledge");
+
+  // ==========================================================================
+  // Result and sticky bits
+  // ==========================================================================
+  a_valid_cleared_by_issue :
+  assert property (issue |=> !valid_q)
+  else $error("VALID still set after a new command");
+
+  a_valid_set_by_complete :
+  assert property (complete && !issue |=> valid_q)
+  else $error("VALID not set by a completed command");
+
+  a_drop_sets_overrun :
+  assert property (drop |=> overrun_q)
+  else $error("dropped command did not set OVERRUN");
+
+  a_update_not_with_shift :
+  assert property (disable iff (!tdr_rst_n) !(update && (shift || capture)))
+  else $error("TAP drove Update-DR together with Shift-DR or Capture-DR");
+
+  a_tdo_is_bit0 :
+  assert property (disable iff (!tdr_rst_n) tdo == shift_q[0])
+  else $error("tdo differs from register bit 0");
+
+  c_issue :
+  cover property (issue);
+  c_drop_pending :
+  cover property (drop && pending);
+  c_drop_in_reset :
+  cover property (disable iff (!tdr_rst_n) update && !core_up);
+  c_complete_and_issue :
+  cover property (complete && issue);
+
+endmodule
+
+// ============================================================================
+// clk side
+// ============================================================================
+module ast_tdr_link_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        link_rst_n,
+    input logic        req_sync,
+    input logic        seen_q,
+    input logic        take,
+    input logic        busy_q,
+    input logic        owed_q,
+    input logic        ack_q,
+    input logic        tdr_grant,
+    input logic        cmd_write,
+    input logic [ 9:0] cmd_addr,
+    input logic [31:0] cmd_wdata,
+    input logic        tdr_write,
+    input logic [ 9:0] tdr_addr,
+    input logic [31:0] tdr_wdata
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // ==========================================================================
+  // Crossing
+  // ==========================================================================
+  // The command from the tck side must not move once its toggle is seen here.
+  a_command_stable_after_toggle :
+  assert property (disable iff (!link_rst_n) (req_sync != seen_q) && !take |=> $stable(
+      {cmd_write, cmd_addr, cmd_wdata}
+  ))
+  else $error("TDR command changed after its request toggle crossed");
+
+  a_take_only_new_toggle :
+  assert property (disable iff (!link_rst_n) take |-> req_sync != seen_q)
+  else $error("request taken without a new toggle");
+
+  a_ack_only_on_grant :
+  assert property (disable iff (!link_rst_n) $changed(ack_q) |-> $past(tdr_grant && owed_q))
+  else $error("acknowledge toggled without a register bus access");
+
+  a_owed_only_while_busy :
+  assert property (disable iff (!link_rst_n) owed_q |-> busy_q)
+  else $error("acknowledge owed with no access in flight");
+
+  // ==========================================================================
+  // Register bus request
+  // ==========================================================================
+  a_request_held :
+  assert property (disable iff (!rst_n) busy_q && !tdr_grant |=> busy_q && $stable(
+      {tdr_write, tdr_addr, tdr_wdata}
+  ))
+  else $error("TDR bus request dropped or changed before its grant");
+
+  a_one_access_per_take :
+  assert property (disable iff (!rst_n) tdr_grant |=> !busy_q)
+  else $error("TDR command accessed the register bus twice");
+
+  // An APB access phase follows a setup cycle, so the TDR waits one cycle at most.
+  a_grant_within_two :
+  assert property (disable iff (!rst_n) $rose(busy_q) |-> ##[0:1] tdr_grant)
+  else $error("TDR request not granted within two cycles");
+
+  c_wait_one :
+  cover property (disable iff (!rst_n) $rose(busy_q) && !tdr_grant ##1 tdr_grant);
+  c_take :
+  cover property (disable iff (!link_rst_n) take);
+
+endmodule
+
+bind ast_tdr ast_tdr_chk u_tdr_chk (
+    .tck       (tck),
+    .tdr_rst_n (tdr_rst_n),
+    .link_rst_n(link_rst_n),
+    .core_up   (core_up),
+    .capture   (capture),
+    .shift     (shift),
+    .update    (update),
+    .issue     (issue),
+    .drop      (drop),
+    .pending   (pending),
+    .complete  (complete),
+    .req_q     (req_q),
+    .cmd_q     (cmd_q),
+    .shift_q   (shift_q),
+    .valid_q   (valid_q),
+    .overrun_q (overrun_q),
+    .tdo       (tdo)
+);
+
+bind ast_tdr_link ast_tdr_link_chk u_tdr_link_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .link_rst_n(link_rst_n),
+    .req_sync  (req_sync),
+    .seen_q    (seen_q),
+    .take      (take),
+    .busy_q    (busy_q),
+    .owed_q    (owed_q),
+    .ack_q     (ack_q),
+    .tdr_grant (tdr_grant),
+    .cmd_write (cmd_write),
+    .cmd_addr  (cmd_addr),
+    .cmd_wdata (cmd_wdata),
+    .tdr_write (tdr_write),
+    .tdr_addr  (tdr_addr),
+    .tdr_wdata (tdr_wdata)
+);

@@ -1,0 +1,138 @@
+// ============================================================================
+// ast_tdr_link.v : serial test data register, clk side
+// ============================================================================
+
+module ast_tdr_link (
+    clk,
+    rst_n,
+    tdr_rst_n,
+    req_toggle,
+    cmd_write,
+    cmd_addr,
+    cmd_wdata,
+    ack_toggle,
+    rsp_rdata,
+    rsp_err,
+    tdr_req,
+    tdr_write,
+    tdr_addr,
+    tdr_wdata,
+    tdr_grant,
+    bus_rdata,
+    bus_err
+);
+
+  `include "ast_defs.vh"
+
+  localparam integer WORD_LSB = 2;
+
+  input wire clk;
+  input wire rst_n;
+  input wire tdr_rst_n;
+  input wire req_toggle;
+  input wire cmd_write;
+  input wire [AST_PADDR_W-1:WORD_LSB] cmd_addr;
+  input wire [AST_REG_W-1:0] cmd_wdata;
+  output wire ack_toggle;
+  output wire [AST_REG_W-1:0] rsp_rdata;
+  output wire rsp_err;
+  output wire tdr_req;
+  output wire tdr_write;
+  output wire [AST_PADDR_W-1:WORD_LSB] tdr_addr;
+  output wire [AST_REG_W-1:0] tdr_wdata;
+  input wire tdr_grant;
+  input wire [AST_REG_W-1:0] bus_rdata;
+  input wire bus_err;
+
+  // ==========================================================================
+  // Resets
+  // ==========================================================================
+  // The handshake half is also reset by the tck side's reset, so a request
+  // toggle cleared by trst_n is never taken as a new command.
+  wire tdr_up;
+
+  ast_reset_sync u_tdr_reset (
+      .clk       (clk),
+      .rst_n     (tdr_rst_n),
+      .rst_sync_n(tdr_up)
+  );
+
+  wire link_rst_n = rst_n & tdr_up;
+
+  // ==========================================================================
+  // Request detection
+  // ==========================================================================
+  wire req_sync;
+
+  ast_sync u_req_sync (
+      .clk  (clk),
+      .rst_n(link_rst_n),
+      .d    (req_toggle),
+      .q    (req_sync)
+  );
+
+  reg  seen_q;
+  reg  owed_q;
+  reg  ack_q;
+  reg  busy_q;
+
+  wire take = (req_sync ^ seen_q) & ~busy_q;
+
+  // owed_q marks an access whose acknowledge is still expected by the tck
+  // side. An access taken before trst_n still completes, but its toggle is
+  // not sent into the new handshake.
+  always @(posedge clk or negedge link_rst_n) begin
+    if (!link_rst_n) begin
+      seen_q <= 1'b0;
+      owed_q <= 1'b0;
+      ack_q  <= 1'b0;
+    end else begin
+      if (take) seen_q <= req_sync;
+      if (take) owed_q <= 1'b1;
+      else if (tdr_grant) owed_q <= 1'b0;
+      if (tdr_grant & owed_q) ack_q <= ~ack_q;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q <= 1'b0;
+    end else if (take) begin
+      busy_q <= 1'b1;
+    end else if (tdr_grant) begin
+      busy_q <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Command and response registers
+  // ==========================================================================
+  // The command is stable from the request toggle until the acknowledge, so
+  // it is sampled once here. Both registers are data and carry no reset.
+  reg write_q;
+  reg [AST_PADDR_W-1:WORD_LSB] addr_q;
+  reg [AST_REG_W-1:0] wdata_q;
+  reg [AST_REG_W-1:0] rdata_q;
+  reg err_q;
+
+  always @(posedge clk) begin
+    if (take) begin
+      write_q <= cmd_write;
+      addr_q  <= cmd_addr;
+      wdata_q <= cmd_wdata;
+    end
+    if (tdr_grant) begin
+      rdata_q <= bus_rdata;
+      err_q   <= bus_err;
+    end
+  end
+
+  assign tdr_req = busy_q;
+  assign tdr_write = write_q;
+  assign tdr_addr = addr_q;
+  assign tdr_wdata = wdata_q;
+  assign ack_toggle = ack_q;
+  assign rsp_rdata = rdata_q;
+  assign rsp_err = err_q;
+
+endmodule
