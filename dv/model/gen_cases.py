@@ -2,6 +2,52 @@
 # ============================================================================
 # gen_cases.py : writes the top-level test cases and their expectations
 # ============================================================================
+"""Writes dv/tests/cases/<name>.case and the model's <name>.exp for each case.
+
+A case file holds one directive a line, and '#' starts a comment. Numbers are
+hex unless marked dec.
+
+    cluster <dec>                                 test geometry
+    reg <offset> <value>                          APB write before the start
+    grant <port> <always|never|dec>               master behaviour
+    start <ctrl>                                  CTRL write with START set
+    fault <port> saf <addr> <bit> <0|1>           stuck-at
+    fault <port> tf <addr> <bit> <rise|fall>      blocked transition
+    fault <port> cfin <aaddr> <abit> <rise|fall> <vaddr> <vbit>
+    fault <port> cfid <aaddr> <abit> <rise|fall> <vaddr> <vbit> <0|1>
+    fault <port> cfst <aaddr> <abit> <0|1> <vaddr> <vbit> <0|1>
+    fault <port> ret <addr> <bit> <0|1> <cycles dec>
+    fault <port> adof <addr> <address bit>
+    fault <port> npsf <addr> <bit> <pattern> <0|1>
+    fault <port> wm <bit> <0|1>
+
+The behavioural SRAM of the model and of the testbench is the same. Every
+cell starts at 0, then the static faults are applied. An access first goes
+through the decoder. An adof access to addr that follows an access to the same
+SRAM at addr XOR 2^bit acts on that previous address instead. Idle cycles
+between the two accesses do not matter. A write then changes the bits whose
+write enable is 1, after every wm fault has forced its bit's enable to the
+stuck value. A tf cell keeps its old value when the write asks for its blocked
+transition. Every cfin or cfid whose aggressor made the named transition in
+this write inverts or forces its victim. The static faults follow in this
+order: cfst (while the aggressor holds the value the victim is forced), npsf
+and saf.
+
+An npsf victim is forced to the value while its four physical neighbours hold
+the pattern, with north in bit 3, then east, south and west in bit 0. North
+and south are the same physical column in the row before and after, west and
+east the physical columns before and after in the same row. A neighbour
+outside the array counts as 0.
+
+A ret cell that holds the given value decays to its complement when it is
+read at least <cycles> clock cycles after its last write with the bit
+enabled. The static faults are applied again after a decay. A cell not
+written since the faults were set up never decays. The model counts cycles
+from the op timing of the pass, and refuses a case whose outcome depends on
+the unknown idle time between a pass and its rerun.
+
+Reads return the stored word, with bits at or above WIDTH as 0.
+"""
 import argparse
 import sys
 from pathlib import Path
@@ -280,6 +326,10 @@ def build_cases():
                                         registers=program_regs(march(MARCH_C_MINUS, order=5)))
     cases["l3_refuse_gray"] = case(3, "start refused: Gray order on 24 rows",
                                    registers=program_regs(march(MARCH_C_MINUS, order=4)))
+
+    from fault_cases import build_fault_cases
+
+    cases.update(build_fault_cases())
     return cases
 
 

@@ -10,6 +10,10 @@ import pytest
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from astmodel import Case, Fault, Registers, Sram, check_start, cluster, expand, run  # noqa: E402
+from astmodel.sram import UndecidedTiming  # noqa: E402
+from astmodel.shipped import SHIPPED  # noqa: E402
+from astmodel.inject import CLASSES, FaultPicker  # noqa: E402
+from astmodel.run import parse_case  # noqa: E402
 from astmodel.data import background, op_data, random_bit  # noqa: E402
 from astmodel.orders import ca_rule, ca_states, ca_step, ca_table_last, cell_to_address_bit, sequence  # noqa: E402
 from astmodel.rom import ROM, parse_op  # noqa: E402
@@ -309,15 +313,28 @@ def test_rule_vectors_are_maximal(width):
     assert states[-1] == ca_table_last(width)
 
 
-def test_random_bit_is_linear_in_four_address_bits():
-    # with the 16-cell rule vector 0x0050 the parity of one step reduces to
-    # bits 0, 4, 6 and 15 of a XOR SEED
+def test_random_bit_is_quadratic():
+    # z = T16(y) with rule vector 0x0050, then the parity of z[m] AND y[(m+5) mod 16]
     assert ca_rule(16) == 0x0050
+
+    def reference(address, seed):
+        y = [(address ^ seed) >> m & 1 for m in range(16)]
+        z = [(y[m - 1] if m else 0) ^ (y[m + 1] if m < 15 else 0) ^ (y[m] & (0x0050 >> m & 1)) for m in range(16)]
+        return sum(z[m] & y[(m + 5) % 16] for m in range(16)) & 1
+
+    assert random_bit(0, 1) == 0
+    # y = 0x0021: z = 0x0052, rotr(y, 5) = 0x0801, no common bit
+    assert random_bit(0x0020, 1) == 0
+    # y = 0x0041: z = 0x00E2 (bit 6 keeps itself), rotr(y, 5) = 0x0802, bit 1 in common
+    assert random_bit(0x0040, 1) == 1
     for value in list(range(0, 65536, 97)) + [0xFFFF, 0x8000]:
         for seed in (1, 0x1234):
-            x = value ^ seed
-            expected = (x ^ x >> 4 ^ x >> 6 ^ x >> 15) & 1
-            assert random_bit(value, seed) == expected
+            assert random_bit(value, seed) == reference(value, seed)
+
+    # an affine function has every second difference zero
+    second = [random_bit(0, 1) ^ random_bit(1 << i, 1) ^ random_bit(1 << j, 1) ^ random_bit(1 << i | 1 << j, 1)
+              for i in range(16) for j in range(i + 1, 16)]
+    assert any(second)
 
 
 def test_backgrounds():
@@ -356,6 +373,120 @@ def test_sram_fault_semantics():
     sram.write(2, zeros, ones)
     assert sram.read(2)[6] == 0
     assert not sram.read(0)[8:].any()
+
+
+def test_retention_fault():
+    ones = np.ones(72, dtype=np.uint8)
+    zeros = np.zeros(72, dtype=np.uint8)
+    sram = Sram(4, 8, [Fault("ret", 1, 2, 1, cycles=10)])
+    sram.write(1, ones, ones, cycle=5)
+    assert sram.read(1, cycle=14)[2] == 1
+    assert sram.read(1, cycle=15)[2] == 0
+    assert sram.read(1, cycle=16)[2] == 0
+    sram.write(1, zeros, ones, cycle=20)
+    assert sram.read(1, cycle=40)[2] == 0
+
+    # a write that leaves the bit unmasked does not refresh it
+    sram.write(1, ones, ones, cycle=50)
+    sram.write(1, zeros, np.where(np.arange(72) == 2, 0, 1).astype(np.uint8), cycle=55)
+    assert sram.read(1, cycle=59)[2] == 1
+    assert sram.read(1, cycle=60)[2] == 0
+
+    # a cell never written since set-up keeps its value
+    assert Sram(4, 8, [Fault("ret", 0, 0, 0, cycles=1)]).read(0, cycle=100)[0] == 0
+
+    # across passes only a lower bound of the idle time is known
+    sram = Sram(4, 8, [Fault("ret", 1, 2, 1, cycles=10)])
+    sram.write(1, ones, ones, cycle=100)
+    sram.pass_start()
+    with pytest.raises(UndecidedTiming):
+        sram.read(1, cycle=3)
+    sram = Sram(4, 8, [Fault("ret", 1, 2, 1, cycles=10)])
+    sram.write(1, ones, ones, cycle=100)
+    sram.write(0, ones, ones, cycle=104)
+    sram.pass_start()
+    assert sram.read(1, cycle=6)[2] == 0
+
+
+def test_decoder_open_fault():
+    ones = np.ones(72, dtype=np.uint8)
+    zeros = np.zeros(72, dtype=np.uint8)
+    sram = Sram(8, 4, [Fault("adof", 5, 2)])
+    sram.write(1, ones, ones)
+    assert list(sram.read(5)[:4]) == [1, 1, 1, 1]
+    assert list(sram.read(5)[:4]) == [0, 0, 0, 0]
+    sram.write(1, zeros, ones)
+    sram.write(5, ones, ones)
+    assert list(sram.read(1)[:4]) == [1, 1, 1, 1]
+    sram.read(3)
+    assert list(sram.read(5)[:4]) == [0, 0, 0, 0]
+    # address 1 has no fault of its own
+    sram.read(5)
+    assert list(sram.read(1)[:4]) == [1, 1, 1, 1]
+
+
+def test_npsf_fault():
+    ones = np.ones(72, dtype=np.uint8)
+    bit1 = np.where(np.arange(72) == 1, 1, 0).astype(np.uint8)
+    # address 5 with column mux 4 is row 1, column 1, so bit 1 sits in physical
+    # column 5 with neighbours 1.1 (north), 6.1 (east), 9.1 (south), 4.1 (west)
+    sram = Sram(16, 4, [Fault("npsf", 5, 1, 1, pattern=0b1010)], cmux=4)
+    sram.write(1, ones, bit1)
+    assert sram.read(5)[1] == 0
+    sram.write(9, ones, bit1)
+    assert sram.read(5)[1] == 1
+    sram.write(5, np.zeros(72, dtype=np.uint8), ones)
+    assert sram.read(5)[1] == 1
+    sram.write(6, ones, bit1)
+    sram.write(5, np.zeros(72, dtype=np.uint8), ones)
+    assert sram.read(5)[1] == 0
+
+    # physical column 3 (bit 0, column 3) has bit 1 of column 0 to its east
+    sram = Sram(16, 4, [Fault("npsf", 0, 0, 1, pattern=0)], cmux=4)
+    assert sram.read(0)[0] == 1
+    sram.write(0, ones, bit1)
+    assert sram._neighbour(3, 0, "east") == 1
+    assert sram._neighbour(3, 1, "east") == 0
+    assert sram._neighbour(0, 0, "west") == 0 and sram._neighbour(0, 0, "north") == 0
+
+
+def test_write_enable_stuck_fault():
+    ones = np.ones(72, dtype=np.uint8)
+    zeros = np.zeros(72, dtype=np.uint8)
+    sram = Sram(4, 8, [Fault("wm", 0, 3, 0), Fault("wm", 0, 6, 1)])
+    sram.write(0, ones, ones)
+    assert list(sram.read(0)[:8]) == [1, 1, 1, 0, 1, 1, 1, 1]
+    sram.write(0, zeros, np.where(np.arange(72) == 0, 1, 0).astype(np.uint8))
+    assert list(sram.read(0)[:8]) == [0, 1, 1, 0, 1, 1, 0, 1]
+
+
+def test_new_fault_lines_round_trip():
+    faults = [Fault("ret", 0x3, 2, 1, cycles=35), Fault("adof", 0x2B, 5), Fault("npsf", 0xA, 7, 0, pattern=0xC),
+              Fault("wm", 0, 0x46, 1)]
+    item = make_case(2, faults=[(0, fault) for fault in faults])
+    text = item.text()
+    assert "fault 0 ret 3 2 1 35\n" in text and "fault 0 npsf a 7 c 0\n" in text
+    assert "fault 0 adof 2b 5\n" in text and "fault 0 wm 46 1\n" in text
+    assert parse_case(text).faults[0] == faults
+
+
+def test_fault_picker_stays_inside_every_port():
+    for port in cluster(4).ports:
+        picker = FaultPicker(port, port.number)
+        for kind in CLASSES:
+            faults = [picker.make(kind, retention_cycles=64) for _ in range(20)]
+            Sram(port.words, port.width, faults, cmux=port.cmux)
+            for fault in faults:
+                if fault.kind == "adof":
+                    assert fault.address ^ (1 << fault.bit) < port.words
+
+
+def test_shipped_decoder_open_program_finds_every_fault():
+    registers = SHIPPED["decoder_open"]
+    assert run(make_case(4, registers)).lines[0] == "end 1 0 0 0"
+    for port, address, bit in ((0, 0x25, 3), (2, 0x11, 4), (4, 0x2B, 5), (4, 0x0C, 0), (7, 0x9, 3)):
+        item = make_case(4, registers, [(port, Fault("adof", address, bit))])
+        assert any(record.port == port for record in run(item).records), (port, address, bit)
 
 
 # ----------------------------------------------------------------------------

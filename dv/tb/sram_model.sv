@@ -5,7 +5,8 @@
 module sram_model #(
     parameter integer WORDS = 16,
     parameter integer WIDTH = 8,
-    parameter integer LAT   = 1
+    parameter integer LAT   = 1,
+    parameter integer CMUX  = 1
 ) (
     input  logic        clk,
     input  logic        req,
@@ -24,16 +25,27 @@ module sram_model #(
   localparam integer FAULT_CFIN = 2;
   localparam integer FAULT_CFID = 3;
   localparam integer FAULT_CFST = 4;
+  localparam integer FAULT_RET = 5;
+  localparam integer FAULT_ADOF = 6;
+  localparam integer FAULT_NPSF = 7;
+  localparam integer FAULT_WM = 8;
 
   typedef struct {
-    int kind;
-    int aaddr;
-    int abit;
-    int aval;
-    int vaddr;
-    int vbit;
-    int vval;
+    int     kind;
+    int     aaddr;
+    int     abit;
+    int     aval;
+    int     vaddr;
+    int     vbit;
+    int     vval;
+    int     cycles;
+    int     pattern;
+    longint written;
   } fault_t;
+
+  localparam integer COL_BITS = $clog2(CMUX);
+  localparam integer ROWS = WORDS / CMUX;
+  localparam longint NEVER_WRITTEN = -1;
 
   localparam logic [71:0] WIDTH_MASK = (WIDTH >= 72) ? {72{1'b1}} : ((72'd1 << WIDTH) - 72'd1);
 
@@ -47,6 +59,10 @@ module sram_model #(
 
   logic   [71:0] pipe_data          [  1:3];
   logic          pipe_valid         [  1:3];
+
+  // decoder-open and retention state
+  int            prev_addr = -1;
+  longint        cycle_count = 0;
 
   initial begin
     if (LAT < 1 || LAT > 3) $fatal(1, "sram_model: LAT %0d out of range", LAT);
@@ -65,6 +81,7 @@ module sram_model #(
     int unsigned state;
     state = seed;
     faults.delete();
+    prev_addr = -1;
     for (int a = 0; a < WORDS; a++) begin
       if (random_fill) begin
         logic [71:0] word;
@@ -78,9 +95,10 @@ module sram_model #(
   endtask
 
   task automatic add_fault(input int kind, input int aaddr, input int abit, input int aval,
-                           input int vaddr, input int vbit, input int vval);
+                           input int vaddr, input int vbit, input int vval, input int cycles = 0,
+                           input int pattern = 0);
     fault_t fault;
-    if (aaddr >= WORDS || vaddr >= WORDS || abit >= WIDTH || vbit >= WIDTH)
+    if (aaddr >= WORDS || vaddr >= WORDS || vbit >= WIDTH || (kind == FAULT_ADOF ? abit >= 16 : abit >= WIDTH))
       $fatal(1, "sram_model: fault cell outside %0d x %0d", WORDS, WIDTH);
     fault.kind  = kind;
     fault.aaddr = aaddr;
@@ -88,19 +106,78 @@ module sram_model #(
     fault.aval  = aval;
     fault.vaddr = vaddr;
     fault.vbit  = vbit;
-    fault.vval  = vval;
+    fault.vval    = vval;
+    fault.cycles  = cycles;
+    fault.pattern = pattern;
+    fault.written = NEVER_WRITTEN;
     faults.push_back(fault);
   endtask
 
-  // state coupling, then stuck-at cells
+  // physical neighbour of a cell: 0 north, 1 east, 2 south, 3 west
+  function automatic bit neighbour(input int a, input int b, input int side);
+    int row;
+    int column;
+    row    = a >> COL_BITS;
+    column = b * CMUX + (a & (CMUX - 1));
+    case (side)
+      0: row--;
+      1: column++;
+      2: row++;
+      default: column--;
+    endcase
+    if (row < 0 || row >= ROWS || column < 0 || column >= WIDTH * CMUX) return 1'b0;
+    return mem[(row<<COL_BITS)|(column%CMUX)][column/CMUX];
+  endfunction
+
+  // an access that follows its address partner in a faulty bit lands on the partner
+  function automatic int decode(input int a);
+    int target;
+    target = a;
+    if (prev_addr >= 0) begin
+      foreach (faults[i]) begin
+        if (faults[i].kind == FAULT_ADOF && faults[i].aaddr == a && prev_addr == (a ^ (1 << faults[i].abit)))
+          target = prev_addr;
+      end
+    end
+    prev_addr = a;
+    return target;
+  endfunction
+
+  // state coupling, neighbourhood, then stuck-at cells
   task automatic apply_static();
     foreach (faults[i]) begin
       if (faults[i].kind == FAULT_CFST && mem[faults[i].aaddr][faults[i].abit] == faults[i].aval[0])
         mem[faults[i].vaddr][faults[i].vbit] = faults[i].vval[0];
     end
     foreach (faults[i]) begin
+      if (faults[i].kind == FAULT_NPSF) begin
+        logic [3:0] held;
+        for (int side = 0; side < 4; side++) begin
+          held[3-side] = neighbour(faults[i].aaddr, faults[i].abit, side);
+        end
+        if (held == faults[i].pattern[3:0])
+          mem[faults[i].aaddr][faults[i].abit] = faults[i].aval[0];
+      end
+    end
+    foreach (faults[i]) begin
       if (faults[i].kind == FAULT_SAF) mem[faults[i].aaddr][faults[i].abit] = faults[i].aval[0];
     end
+  endtask
+
+  // retention decay, checked when the word is read
+  task automatic read_word(input int a, output logic [71:0] word);
+    bit decayed;
+    decayed = 1'b0;
+    foreach (faults[i]) begin
+      if (faults[i].kind == FAULT_RET && faults[i].aaddr == a && faults[i].written != NEVER_WRITTEN &&
+          mem[a][faults[i].abit] == faults[i].aval[0] &&
+          cycle_count - faults[i].written >= faults[i].cycles) begin
+        mem[a][faults[i].abit] = ~faults[i].aval[0];
+        decayed = 1'b1;
+      end
+    end
+    if (decayed) apply_static();
+    word = mem[a] & WIDTH_MASK;
   endtask
 
   function automatic logic [71:0] peek(input int a);
@@ -113,6 +190,13 @@ module sram_model #(
   task automatic write_word(input int a, input logic [71:0] data, input logic [71:0] mask);
     logic [71:0] old_word;
     logic [71:0] new_word;
+    foreach (faults[i]) begin
+      if (faults[i].kind == FAULT_WM) mask[faults[i].abit] = faults[i].aval[0];
+    end
+    foreach (faults[i]) begin
+      if (faults[i].kind == FAULT_RET && faults[i].aaddr == a && mask[faults[i].abit])
+        faults[i].written = cycle_count;
+    end
     old_word = mem[a];
     new_word = ((old_word & ~mask) | (data & mask)) & WIDTH_MASK;
 
@@ -149,6 +233,9 @@ module sram_model #(
   // Port
   // --------------------------------------------------------------------------
   always @(posedge clk) begin
+    logic [71:0] word;
+    int          target;
+    cycle_count <= cycle_count + 1;
     for (int i = 3; i > 1; i--) begin
       pipe_data[i]  <= pipe_data[i-1];
       pipe_valid[i] <= pipe_valid[i-1];
@@ -160,9 +247,12 @@ module sram_model #(
         errors++;
         $error("sram_model %m: address %0h beyond %0d words", addr, WORDS);
       end else if (we === 1'b1) begin
-        write_word(addr, wdata, wmask);
+        target = decode(addr);
+        write_word(target, wdata, wmask);
       end else if (we === 1'b0) begin
-        pipe_data[1]  <= mem[addr] & WIDTH_MASK;
+        target = decode(addr);
+        read_word(target, word);
+        pipe_data[1]  <= word;
         pipe_valid[1] <= 1'b1;
       end else begin
         errors++;

@@ -26,6 +26,10 @@ module tb_top #(
   localparam integer FAULT_CFIN = 2;
   localparam integer FAULT_CFID = 3;
   localparam integer FAULT_CFST = 4;
+  localparam integer FAULT_RET = 5;
+  localparam integer FAULT_ADOF = 6;
+  localparam integer FAULT_NPSF = 7;
+  localparam integer FAULT_WM = 8;
 
   function automatic integer port_words(input integer p);
     port_words = AST_PORT_WORDS[p*AST_CFG_WORDS_W+:AST_CFG_WORDS_W];
@@ -160,7 +164,8 @@ module tb_top #(
   // Clocks, edge count and watchdog
   // --------------------------------------------------------------------------
   always #5 clk = ~clk;
-  always #23 tck = ~tck;
+  int tck_half = 23;
+  always #(tck_half) tck = ~tck;
 
   int          edge_n = 0;
   int          max_cycles = 3_000_000;
@@ -198,6 +203,8 @@ module tb_top #(
     int vaddr;
     int vbit;
     int vval;
+    int cycles;
+    int pattern;
   } fault_t;
 
   fault_t case_faults        [NP] [$];
@@ -264,6 +271,14 @@ module tb_top #(
   int             tm_hi                [NP];
   logic  [NP-1:0] tm_flag = '0;
 
+  // content snapshots, serial bus selection and counter checks
+  logic  [DW-1:0] content_words        [$];
+  int             content_port = 0;
+  int             content_req = 0;
+  int             content_ack = 0;
+  bit             bus_via_tdr = 1'b0;
+  bit             case_counters = 1'b0;
+
   // --------------------------------------------------------------------------
   // Per-port models and pin assertions
   // --------------------------------------------------------------------------
@@ -292,7 +307,8 @@ module tb_top #(
       sram_model #(
           .WORDS(port_words(p)),
           .WIDTH(port_width(p)),
-          .LAT  (port_lat(p))
+          .LAT  (port_lat(p)),
+          .CMUX (port_cmux(p))
       ) u_sram (
           .clk  (clk),
           .req  (mem_req[p]),
@@ -308,12 +324,21 @@ module tb_top #(
           fail($sformatf("port %0d: SRAM saw %0d bad operations", p, u_sram.errors));
       end
 
+      always @(content_req) begin
+        if (content_port == p) begin
+          content_words.delete();
+          for (int a = 0; a < port_words(p); a++) content_words.push_back(u_sram.peek(a));
+          content_ack = content_req;
+        end
+      end
+
       always @(mem_init_ev) begin
         u_sram.clear(mem_random, mem_seed + p * 7919);
         for (int i = 0; i < case_faults[p].size(); i++) begin
           u_sram.add_fault(case_faults[p][i].kind, case_faults[p][i].aaddr, case_faults[p][i].abit,
                            case_faults[p][i].aval, case_faults[p][i].vaddr, case_faults[p][i].vbit,
-                           case_faults[p][i].vval);
+                           case_faults[p][i].vval, case_faults[p][i].cycles,
+                           case_faults[p][i].pattern);
         end
         u_sram.apply_static();
         if (mem_random) begin
@@ -695,6 +720,11 @@ module tb_top #(
   task automatic apb_access(input bit write, input logic [11:0] address, input logic [31:0] data,
                             input logic [3:0] strobe, output logic [31:0] read_data,
                             output logic error);
+    if (bus_via_tdr) begin
+      tdr_access(write, address, data, read_data, error);
+      apb_edge = edge_n;
+      return;
+    end
     psel    <= 1'b1;
     penable <= 1'b0;
     pwrite  <= write;
@@ -1502,6 +1532,10 @@ module tb_top #(
     if (keyword == "end") return "dhdd";
     if (keyword == "cycles") return "dd";
     if (keyword == "stop") return "";
+    if (keyword == "tr") return "hdh";
+    if (keyword == "misr") return "h";
+    if (keyword == "counters") return "ddd";
+    if (keyword == "iocount") return "dd";
     return "?";
   endfunction
 
@@ -1648,6 +1682,49 @@ module tb_top #(
         ok_all &= ok;
         reg_values.push_back(parse_number(tokens[2], 1'b1, ok));
         ok_all &= ok;
+      end else if (tokens[0] == "fault" && tokens.size() >= 3 &&
+                   (tokens[2] == "ret" || tokens[2] == "adof" || tokens[2] == "npsf" || tokens[2] == "wm")) begin
+        fault_t fault;
+        int     port;
+        fault = '{default: 0};
+        port  = parse_number(tokens[1], 1'b1, ok);
+        ok_all &= ok && port < AST_NUM_PORTS;
+        if (tokens[2] == "ret" && tokens.size() == 7) begin
+          fault.kind  = FAULT_RET;
+          fault.aaddr = parse_number(tokens[3], 1'b1, ok);
+          ok_all &= ok;
+          fault.abit = parse_number(tokens[4], 1'b1, ok);
+          ok_all &= ok;
+          fault.aval = parse_number(tokens[5], 1'b1, ok);
+          ok_all &= ok && fault.aval <= 1;
+          fault.cycles = parse_number(tokens[6], 1'b0, ok);
+          ok_all &= ok;
+        end else if (tokens[2] == "adof" && tokens.size() == 5) begin
+          fault.kind  = FAULT_ADOF;
+          fault.aaddr = parse_number(tokens[3], 1'b1, ok);
+          ok_all &= ok;
+          fault.abit = parse_number(tokens[4], 1'b1, ok);
+          ok_all &= ok && fault.abit < AW;
+        end else if (tokens[2] == "npsf" && tokens.size() == 7) begin
+          fault.kind  = FAULT_NPSF;
+          fault.aaddr = parse_number(tokens[3], 1'b1, ok);
+          ok_all &= ok;
+          fault.abit = parse_number(tokens[4], 1'b1, ok);
+          ok_all &= ok;
+          fault.pattern = parse_number(tokens[5], 1'b1, ok);
+          ok_all &= ok && fault.pattern <= 15;
+          fault.aval = parse_number(tokens[6], 1'b1, ok);
+          ok_all &= ok && fault.aval <= 1;
+        end else if (tokens[2] == "wm" && tokens.size() == 5) begin
+          fault.kind = FAULT_WM;
+          fault.abit = parse_number(tokens[3], 1'b1, ok);
+          ok_all &= ok;
+          fault.aval = parse_number(tokens[4], 1'b1, ok);
+          ok_all &= ok && fault.aval <= 1;
+        end else begin
+          ok_all = 1'b0;
+        end
+        if (ok_all) case_faults[port].push_back(fault);
       end else if (tokens[0] == "fault" && tokens.size() >= 6) begin
         fault_t fault;
         int     port;
@@ -1695,6 +1772,8 @@ module tb_top #(
             ok_all &= ok;
           end
         end
+      end else if (tokens[0] == "check" && tokens.size() == 2 && tokens[1] == "counters") begin
+        case_counters = 1'b1;
       end else if (tokens[0] == "start" && tokens.size() == 2) begin
         ctrl = parse_number(tokens[1], 1'b1, ok);
         ok_all &= ok && ctrl[0];
@@ -1738,6 +1817,7 @@ module tb_top #(
           emit($sformatf("cycles %0d %0d", holds[i].group, holds[i].r - holds[i].g));
       end
     end
+    emit_feature_lines(ctrl, status);
     if (exp_index != exp_lines.size())
       fail($sformatf(
            "case %s: expected file has %0d more lines from line %0d ('%s')",
@@ -1747,6 +1827,8 @@ module tb_top #(
            exp_lines[exp_index]
            ));
   endtask
+
+  `include "tb_top_features.svh"
 
   // --------------------------------------------------------------------------
   // Test selection
@@ -1767,6 +1849,8 @@ module tb_top #(
     int    order;
     int    lat;
     void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($value$plusargs("tck_half=%d", tck_half));
+    if ($test$plusargs("tdr")) bus_via_tdr = 1'b1;
     #1 rst_n = 1'b0;
     #30;
     trst_n = 1'b1;
@@ -1789,6 +1873,7 @@ module tb_top #(
       else if (test_name.substr(0, 2) == "por") test_por();
       else if (test_name == "random_init") test_random_init();
       else if (test_name == "bypass") test_bypass();
+      else if (is_feature_test(test_name)) run_feature_test(test_name);
       else $fatal(1, "unknown test %s", test_name);
     end else begin
       $fatal(1, "neither +test nor +case given");

@@ -114,3 +114,101 @@ TOP_ARGS_random_init         =  +test=random_init
 TOP_TESTS                    += bypass
 TOP_CLUSTER_bypass           =  4
 TOP_ARGS_bypass              =  +test=bypass
+
+# transparent runs on random content: S and group latency
+TOP_TESTS                    += tr_keep_16_1
+TOP_CLUSTER_tr_keep_16_1     =  1
+TOP_ARGS_tr_keep_16_1        =  +test=tr_keep_16_1
+
+TOP_TESTS                    += tr_keep_16_2
+TOP_CLUSTER_tr_keep_16_2     =  2
+TOP_ARGS_tr_keep_16_2        =  +test=tr_keep_16_2
+
+TOP_TESTS                    += tr_keep_16_3
+TOP_CLUSTER_tr_keep_16_3     =  3
+TOP_ARGS_tr_keep_16_3        =  +test=tr_keep_16_3
+
+TOP_TESTS                    += tr_keep_64_1
+TOP_CLUSTER_tr_keep_64_1     =  1
+TOP_ARGS_tr_keep_64_1        =  +test=tr_keep_64_1
+
+TOP_TESTS                    += tr_keep_64_2
+TOP_CLUSTER_tr_keep_64_2     =  2
+TOP_ARGS_tr_keep_64_2        =  +test=tr_keep_64_2
+
+# S 256 and S 64 at latency 3 need a test geometry of 256 words per latency (cluster 8)
+TOP_TESTS                    += tr_keep_64_3
+TOP_CLUSTER_tr_keep_64_3     =  8
+TOP_ARGS_tr_keep_64_3        =  +test=tr_keep_64_3
+
+TOP_TESTS                    += tr_keep_256_1
+TOP_CLUSTER_tr_keep_256_1    =  8
+TOP_ARGS_tr_keep_256_1       =  +test=tr_keep_256_1
+
+TOP_TESTS                    += tr_keep_256_2
+TOP_CLUSTER_tr_keep_256_2    =  8
+TOP_ARGS_tr_keep_256_2       =  +test=tr_keep_256_2
+
+TOP_TESTS                    += tr_keep_256_3
+TOP_CLUSTER_tr_keep_256_3    =  8
+TOP_ARGS_tr_keep_256_3       =  +test=tr_keep_256_3
+
+# transparent faults, functional traffic, ABORT and reset
+TOP_TESTS                    += tr_saf
+TOP_CLUSTER_tr_saf           =  1
+TOP_ARGS_tr_saf              =  +test=tr_saf
+
+TOP_TESTS                    += tr_func
+TOP_CLUSTER_tr_func          =  1
+TOP_ARGS_tr_func             =  +test=tr_func
+
+TOP_TESTS                    += tr_abort
+TOP_CLUSTER_tr_abort         =  1
+TOP_ARGS_tr_abort            =  +test=tr_abort
+
+TOP_TESTS                    += tr_reset
+TOP_CLUSTER_tr_reset         =  1
+TOP_ARGS_tr_reset            =  +test=tr_reset
+
+# serial register: tester flow at several tck to clk ratios, stop-on-fail reruns
+# (rerun-and-skip only with the fast tck, where status polling keeps up with a rerun)
+TOP_TESTS                    += tdr_flow_23
+TOP_CLUSTER_tdr_flow_23      =  0
+TOP_ARGS_tdr_flow_23         =  +case=dv/tests/cases/a4_stuckcol_stop +tdr +tck_half=23
+
+TOP_TESTS                    += tdr_flow_3
+TOP_CLUSTER_tdr_flow_3       =  0
+TOP_ARGS_tdr_flow_3          =  +case=dv/tests/cases/a4_stuckcol_rerun +tdr +tck_half=3
+
+TOP_TESTS                    += tdr_flow_7
+TOP_CLUSTER_tdr_flow_7       =  0
+TOP_ARGS_tdr_flow_7          =  +case=dv/tests/cases/a4_stuckcol_stop +tdr +tck_half=7
+
+TOP_TESTS                    += tdr_flow_61
+TOP_CLUSTER_tdr_flow_61      =  0
+TOP_ARGS_tdr_flow_61         =  +case=dv/tests/cases/a4_stuckcol_stop +tdr +tck_half=61
+
+# serial register: resets, overrun, meeting accesses and review rows
+TOP_TESTS                    += tdr_resets
+TOP_CLUSTER_tdr_resets       =  0
+TOP_ARGS_tdr_resets          =  +test=tdr_resets
+
+TOP_TESTS                    += tdr_overrun
+TOP_CLUSTER_tdr_overrun      =  0
+TOP_ARGS_tdr_overrun         =  +test=tdr_overrun +tck_half=1
+
+TOP_TESTS                    += tdr_meet
+TOP_CLUSTER_tdr_meet         =  0
+TOP_ARGS_tdr_meet            =  +test=tdr_meet +tck_half=25
+
+TOP_TESTS                    += dr7
+TOP_CLUSTER_dr7              =  7
+TOP_ARGS_dr7                 =  +test=dr7
+
+TOP_TESTS                    += dr8
+TOP_CLUSTER_dr8              =  0
+TOP_ARGS_dr8                 =  +test=dr8 +tck_half=7
+
+TOP_TESTS                    += dr9
+TOP_CLUSTER_dr9              =  0
+TOP_ARGS_dr9                 =  +test=dr9

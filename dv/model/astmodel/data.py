@@ -41,7 +41,10 @@ def class_a_bits(cls, mask_bits):
 
 
 def random_bit(address, seed):
-    return bin(ca_step((address ^ seed) & 0xFFFF, 16)).count("1") & 1
+    state = (address ^ seed) & 0xFFFF
+    stepped = ca_step(state, 16)
+    rotated = ((state >> 5) | (state << 11)) & 0xFFFF
+    return bin(stepped & rotated).count("1") & 1
 
 
 def background(code, address, cmux, seed=1):

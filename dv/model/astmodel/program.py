@@ -52,6 +52,9 @@ class Registers:
     order: list = field(default_factory=lambda: list(POWER_ON_PROGRAM))
     mode: int = 0
     transparent: int = 0
+    io_select: int = 0
+    tr_ctrl: int = 0
+    tr_base: int = 0
 
     def __post_init__(self):
         if self.port_enable < 0:
@@ -90,6 +93,12 @@ class Registers:
             self.mask = (self.mask & ~field_mask) | ((value << shift) & field_mask)
         elif offset == 0x03C:
             self.seed = value & 0xFFFF
+        elif offset == 0x140:
+            self.io_select = value & 0x7
+        elif offset == 0x180:
+            self.tr_ctrl = value & 0x77
+        elif offset == 0x184:
+            self.tr_base = value & 0xFFFF
         elif 0x040 <= offset < 0x080:
             self.order[(offset - 0x040) // 4] = value
         else:
@@ -277,7 +286,9 @@ def check_start(registers, cluster, busy=False):
         if first.kind != KIND_ELEMENT or any(op.read or op.cls != CLASS_ALL for op in ROM[first.rom]):
             return ERR_MODE
 
-    if registers.transparent and _transparent_form_broken(entries):
+    from .transparent import slice_rules_broken
+
+    if registers.transparent and (_transparent_form_broken(entries) or slice_rules_broken(registers, cluster)):
         return ERR_TRANSPARENT
     return ERR_NONE
 

@@ -17,6 +17,8 @@ from .program import (
 )
 from .rom import ROM
 from .sram import Fault, Sram
+from .counters import Counters
+from .transparent import run_transparent, transparent_lines
 
 GRANT_ALWAYS = "always"
 GRANT_NEVER = "never"
@@ -33,6 +35,7 @@ class Case:
     grants: dict = field(default_factory=dict)         # port -> always, never or int
     start: int = 1
     comments: list = field(default_factory=list)
+    checks: list = field(default_factory=list)     # extra result lines: counters
 
     def add_fault(self, port, fault):
         self.faults.setdefault(port, []).append(fault)
@@ -48,6 +51,8 @@ class Case:
         for port in sorted(self.grants):
             grant = self.grants[port]
             lines.append(f"grant {port:x} {grant if isinstance(grant, str) else int(grant)}")
+        for check in self.checks:
+            lines.append(f"check {check}")
         lines.append(f"start {self.start:x}")
         return "\n".join(lines) + "\n"
 
@@ -71,6 +76,14 @@ def fault_text(fault):
             f"cfid {fault.address:x} {fault.bit:x} {_edge(fault.value)} "
             f"{fault.victim_address:x} {fault.victim_bit:x} {fault.victim_value}"
         )
+    if fault.kind == "ret":
+        return f"ret {fault.address:x} {fault.bit:x} {fault.value} {fault.cycles}"
+    if fault.kind == "adof":
+        return f"adof {fault.address:x} {fault.bit:x}"
+    if fault.kind == "npsf":
+        return f"npsf {fault.address:x} {fault.bit:x} {fault.pattern:x} {fault.value}"
+    if fault.kind == "wm":
+        return f"wm {fault.bit:x} {fault.value}"
     return (
         f"cfst {fault.address:x} {fault.bit:x} {fault.value} "
         f"{fault.victim_address:x} {fault.victim_bit:x} {fault.victim_value}"
@@ -92,6 +105,14 @@ def _parse_fault(words):
     if kind == "cfst":
         return Fault("cfst", int(words[1], 16), int(words[2], 16), int(words[3], 16),
                      int(words[4], 16), int(words[5], 16), int(words[6], 16))
+    if kind == "ret" and len(words) == 5:
+        return Fault("ret", int(words[1], 16), int(words[2], 16), int(words[3], 16), cycles=int(words[4], 10))
+    if kind == "adof" and len(words) == 3:
+        return Fault("adof", int(words[1], 16), int(words[2], 16))
+    if kind == "npsf" and len(words) == 5:
+        return Fault("npsf", int(words[1], 16), int(words[2], 16), int(words[4], 16), pattern=int(words[3], 16))
+    if kind == "wm" and len(words) == 3:
+        return Fault("wm", 0, int(words[1], 16), int(words[2], 16))
     raise ValueError(f"unknown fault kind {kind!r}")
 
 
@@ -111,6 +132,8 @@ def parse_case(text):
         elif directive == "grant":
             value = arguments[1]
             case.grants[int(arguments[0], 16)] = value if value in (GRANT_ALWAYS, GRANT_NEVER) else int(value)
+        elif directive == "check" and arguments == ["counters"]:
+            case.checks.append(arguments[0])
         elif directive == "start":
             case.start = int(arguments[0], 16)
         else:
@@ -128,7 +151,7 @@ class PassResult:
     fail_seen: bool
 
 
-def run_pass(stream, group, srams, registers, fifo, mode):
+def run_pass(stream, group, srams, registers, fifo, mode, observer=None):
     mask_bits = registers.mask_bits
     cutoff = None
     fail_seen = False
@@ -144,9 +167,9 @@ def run_pass(stream, group, srams, registers, fifo, mode):
         for port in group.ports:
             sram = srams[port.number]
             if not op.read:
-                sram.write(address, data, enable)
+                sram.write(address, data, enable, cycle=int(stream.cycle[number]))
                 continue
-            difference = sram.read(address) ^ data
+            difference = sram.read(address, cycle=int(stream.cycle[number])) ^ data
             difference[port.width:] = 0
             if not difference.any():
                 continue
@@ -162,6 +185,8 @@ def run_pass(stream, group, srams, registers, fifo, mode):
                 op_number=number,
             )
             outcome = fifo.offer(record, mode)
+            if observer is not None:
+                observer(record, outcome, mode, (group.number, int(stream.element[number])), group.column_bits)
             # The record's stage F edge is its op's stage I edge plus Lg + 4.
             if cutoff is None and stops_issue(outcome, mode):
                 cutoff = int(stream.cycle[number]) + group.latency + 4
@@ -210,14 +235,15 @@ def run(case, fifo_depth=FIFO_DEPTH):
         return RunResult(lines, [], 0, 0, 0, error, {}, 0)
 
     if registers.transparent:
-        raise NotImplementedError("transparent runs are not modelled")
+        return run_transparent_case(case, cluster, registers)
 
     srams = {
-        port.number: Sram(port.words, port.width, case.faults.get(port.number, ()))
+        port.number: Sram(port.words, port.width, case.faults.get(port.number, ()), cmux=port.cmux)
         for port in cluster.ports
     }
     mode = registers.mode
     fifo = FailFifo(fifo_depth)
+    counters = Counters(registers.io_select)
     records = []
     fail_seen = False
     untested = 0
@@ -238,7 +264,10 @@ def run(case, fifo_depth=FIFO_DEPTH):
         skip = (0, 0)
         while True:
             fifo.pass_start(skip)
-            result = run_pass(stream, group, srams, registers, fifo, mode)
+            for port in group.ports:
+                srams[port.number].pass_start()
+            counters.pass_start()
+            result = run_pass(stream, group, srams, registers, fifo, mode, counters.observe)
             passes += 1
             fail_seen |= result.fail_seen
             # A stop record stops the pass even when every op was already
@@ -264,8 +293,30 @@ def run(case, fifo_depth=FIFO_DEPTH):
     if mode == MODE_NORMAL:
         for number in sorted(cycles):
             lines.append(f"cycles {number} {cycles[number]}")
+    if "counters" in case.checks:
+        lines += counters.lines(len(cluster.ports))
     return RunResult(lines, records, passed, untested, int(fifo.overflow), 0, cycles, passes)
 
 
 def run_file(path):
     return run(parse_case(Path(path).read_text()))
+
+
+# ----------------------------------------------------------------------------
+# Transparent run
+# ----------------------------------------------------------------------------
+def run_transparent_case(case, cluster, registers):
+    from .transparent import slice_port
+
+    if "counters" in case.checks:
+        raise ValueError("counters are not modelled for transparent runs")
+    port = cluster.ports[slice_port(registers.tr_ctrl)]
+    if case.grants.get(port.number, GRANT_ALWAYS) != GRANT_ALWAYS:
+        raise ValueError("transparent cases are modelled with an immediate grant only")
+    group_latency = max(item.latency for item in cluster.ports if item.group == port.group)
+    sram = Sram(port.words, port.width, case.faults.get(port.number, ()), cmux=port.cmux)
+    result = run_transparent(registers, cluster, sram, group_latency)
+    lines = transparent_lines(result, port.group)
+    passed = int(not result.mismatch)
+    return RunResult(lines, result.records, passed, 0, 0, 0, {port.group: result.window}, 1)
+
