@@ -1,7 +1,10 @@
 +incdir+rtl
++incdir+rtl/cfg
 rtl/ast_sync.v
 rtl/ast_reset_sync.v
 rtl/ast_access.v
+rtl/ast_tdr.v
+rtl/ast_tdr_link.v
 rtl/ast_order_file.v
 rtl/ast_apb_regs.v
 rtl/ast_prog_check.v
@@ -17,3 +20,7 @@ rtl/ast_fifo_store.v
 rtl/ast_fail_fifo.v
 rtl/ast_mbist.v
 rtl/ast_lookahead.v
+rtl/ast_fail_count.v
+rtl/ast_misr.v
+rtl/ast_tr_window.v
+rtl/ast_transparent.v

@@ -368,7 +368,7 @@ module tb_addr_gen;
       errors++;
       $error("only %0d of %0d segments ran", segments_done, segs.size());
     end
-    $display("%0d passed, %0d failed", checks - errors, errors);
+    if (errors == 0) $display("TEST PASSED (%0d checks)", checks);
     if (errors != 0) $fatal(1, "address generator test failed");
     $finish;
   end

@@ -179,7 +179,7 @@ module tb_data_fn;
       end
     end
 
-    $display("%0d passed, %0d failed", checks - errors, errors);
+    if (errors == 0) $display("TEST PASSED (%0d checks)", checks);
     if (errors != 0) $fatal(1, "data function test failed");
     $finish;
   end

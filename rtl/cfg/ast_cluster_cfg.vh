@@ -1,8 +1,10 @@
 // ============================================================================
 // ast_cluster_cfg.vh : memory cluster geometry tables
 // ============================================================================
-// Included in the top module body after the CLUSTER parameter and ast_defs.vh. Port 0 sits in
-// the low field of every table. Unused ports are all zero.
+// Included in the top module body after the CLUSTER parameter and
+// ast_defs.vh. Port 0 sits in the low field of every table, and unused ports
+// are all zero. The file has a folder of its own, so an include folder named
+// before it (test or synthesis geometries) replaces it for every tool.
 
 // ----------------------------------------------------------------------------
 // Cluster numbers
