@@ -199,16 +199,15 @@ rst_n low                    Every clk-domain register takes its reset value.
                              contents of the tested memories are undefined.
 rst_n high again             The order file holds the power-on program. A start
                              in the first cycle out of reset is accepted. The
-                             clk side takes the TDR's current request toggle as
-                             already seen, so the last TDR command is never
-                             replayed, and sets the TDR's CORE_RESET bit.
-trst_n low                   The TDR's shift and update registers and its
-                             sticky bits are cleared. A command already passed
-                             to the clk side completes there. The clk side is
-                             not otherwise affected.
-trst_n high again            The tck side takes the clk side's current
-                             acknowledge toggle as its own, so no command is
-                             created or lost.
+                             TDR's handshake restarts from 0 on both sides, so
+                             the last TDR command is never replayed, and the
+                             TDR's CORE_RESET bit is set.
+trst_n low                   The TDR's shift register, result and sticky bits
+                             are cleared and its handshake restarts from 0. A
+                             command already taken by the clk side completes
+                             there. The clk side is not otherwise affected.
+trst_n high again            No command is created or lost (see Resets of the
+                             TDR).
 ===========================  ==================================================
 
 Collars and the hold handshake
@@ -956,37 +955,118 @@ Serial test data register
 =========================
 
 The TDR is 44 bits long and shifts LSB first from ``tdi`` to ``tdo`` while
-``tdr_sel`` and ``tdr_shift`` are high. At Update-DR the shifted value is a
-command.
+``tdr_sel`` and ``tdr_shift`` are high. It acts at rising edges of ``tck``
+with ``tdr_sel`` high: Capture-DR (``tdr_capture``) loads the result,
+Shift-DR shifts one bit and Update-DR (``tdr_update``) takes the shifted value
+as a command. ``tdo`` is bit 0 of the register and changes after a rising
+edge.
+
+The command fields are shifted in as follows.
 
 =====  ========  ===============================================================
 Bits   Field     Command (shifted in)
 =====  ========  ===============================================================
-31:0   DATA      write data
+31:0   DATA      write data, written with all four byte strobes
 41:32  ADDR      register word address (byte address bits 11:2)
 42     WRITE     1 writes, 0 reads
 43     CMD       1 issues the command at Update-DR, 0 only reads status
 =====  ========  ===============================================================
 
-At Capture-DR the register loads the result.
+At Capture-DR the register loads the result. Bits 43:37 read 0.
 
 =====  ===========  ============================================================
 Bits   Field        Result (shifted out)
 =====  ===========  ============================================================
-31:0   RDATA        read data of the last completed command
-32     VALID        the last command has completed
-33     NOT_READY    the clk side is in reset or a command is pending
-34     OVERRUN      sticky, a command was dropped because one was pending
-35     CORE_RESET   sticky, the clk domain was reset since the last capture
+31:0   RDATA        read data of the last completed command, 0 for a write or
+                    an error
+32     VALID        the last issued command has completed
+33     NOT_READY    the clk side is in reset, or the last issued command has
+                    not completed
+34     OVERRUN      sticky, a command was dropped at Update-DR
+35     CORE_RESET   sticky, the clk side was in reset at a ``tck`` edge since
+                    the last capture that cleared it
 36     ERROR        the last completed command got an error response
 =====  ===========  ============================================================
 
-A command toggles a request that crosses to clk through ``ast_sync``. The clk
-side performs one register-bus access and toggles an acknowledge back, with
-the read data and the error bit. Sticky bits are cleared by the Capture-DR
-that shows them. A command issued while one is pending is dropped and sets
-OVERRUN. When an APB access and a TDR access meet in one cycle the APB access
-goes first and the TDR access follows in the next cycle.
+Handshake
+---------
+
+A command with CMD set is issued at Update-DR when NOT_READY is low. It
+toggles a request flop and loads a 43-bit command register, which holds
+DATA, ADDR and WRITE until the next issued command. The request toggle
+crosses to clk through ``ast_sync``. When the synchronized toggle differs from
+the last one taken, the clk side samples the command register once and raises
+its register bus request. The command fields are stable at that point, because
+no new command is issued before the acknowledge.
+
+The register bus request is granted in the first cycle without an APB access
+phase, so it waits one cycle at most. In the grant cycle the clk side performs
+the access, stores the read data and the error bit in response registers and
+toggles the acknowledge flop. The acknowledge crosses to tck through
+``ast_sync``. The edge after the synchronized acknowledge equals the request
+toggle loads RDATA and ERROR from the response registers and sets VALID.
+NOT_READY stays high up to that edge, so a capture never shows NOT_READY low
+with the VALID of an older command.
+
+Every issued command is performed exactly once. From Update-DR to the register
+bus access the latency is two to three ``clk`` edges of synchronization plus
+one edge to take the request and at most one edge of APB priority. The
+acknowledge then needs two to three ``tck`` edges plus one. A tester polls
+with CMD 0 until NOT_READY is low.
+
+The result and sticky bits behave as follows.
+
+* VALID is cleared when a command is issued and set when it completes. A
+  command dropped by a reset of the clk side leaves VALID at 0. Otherwise VALID
+  and RDATA keep their values through ``rst_n``.
+* A command with CMD set at Update-DR while NOT_READY is high is dropped. It
+  never reaches the register bus, and it sets OVERRUN.
+* CORE_RESET is set at every ``tck`` edge at which the clk side is seen in
+  reset, and it also reads 1 while the clk side is seen in reset. The first
+  capture at which the clk side is seen out of reset therefore shows 1, and the
+  capture after it shows 0 if no new reset came in between.
+* A capture clears OVERRUN and CORE_RESET. An event at the edge of the
+  capture is kept for the next capture.
+
+Resets of the TDR
+-----------------
+
+``trst_n`` is synchronized to ``tck`` and ``rst_n`` to ``clk``, both asserted
+asynchronously. The clk side's synchronized reset is brought into the tck
+domain, and the tck side's synchronized reset into the clk domain, each
+through its own reset synchronizer. The two handshake halves (request toggle
+and its issued flag on the tck side, last taken toggle and acknowledge toggle
+on the clk side, and the toggle synchronizers) are reset by either reset. Both
+halves assert their reset at the same instant and restart from 0, so a reset
+neither replays nor creates a command.
+
+The following table gives what each reset does to the TDR on its own.
+
+=====================  =========================================================
+Reset                  Effect on the TDR
+=====================  =========================================================
+``rst_n`` low          A command not yet performed is dropped, and an access
+                       already requested on the register bus is withdrawn.
+                       NOT_READY reads 1 and commands at Update-DR are dropped
+                       with OVERRUN. CORE_RESET is set. The shift register,
+                       VALID, RDATA, ERROR and OVERRUN are kept.
+``rst_n`` high again   The tck side sees the clk side out of reset two or three
+                       ``tck`` edges after the clk domain leaves reset. A
+                       command issued from that edge on is performed once, even
+                       if the clk side's handshake half leaves reset later.
+``trst_n`` low         The shift register, VALID, RDATA, ERROR and the sticky
+                       bits are cleared, and Capture, Shift and Update are
+                       ignored. A command whose request the clk side has not
+                       yet taken is cancelled and never performed. A command
+                       already taken completes on the register bus, but its
+                       acknowledge is not sent.
+``trst_n`` high again  The register acts from the second rising edge of
+                       ``tck`` after ``trst_n`` rises, and a command can be
+                       issued at that edge.
+=====================  =========================================================
+
+The command register has no reset. It is read by the clk side only after a
+request toggle that was issued after it was loaded.
 
 Requests that meet
 ==================

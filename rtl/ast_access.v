@@ -20,7 +20,12 @@ module ast_access (
     bus_wdata,
     bus_strb,
     bus_rdata,
-    bus_err
+    bus_err,
+    tdr_req,
+    tdr_write,
+    tdr_addr,
+    tdr_wdata,
+    tdr_grant
 );
 
   `include "ast_defs.vh"
@@ -48,6 +53,11 @@ module ast_access (
   output wire [AST_STRB_W-1:0] bus_strb;
   input wire [AST_REG_W-1:0] bus_rdata;
   input wire bus_err;
+  input wire tdr_req;
+  input wire tdr_write;
+  input wire [AST_PADDR_W-1:WORD_LSB] tdr_addr;
+  input wire [AST_REG_W-1:0] tdr_wdata;
+  output wire tdr_grant;
 
   // ==========================================================================
   // APB access phase
@@ -63,12 +73,15 @@ module ast_access (
   // ==========================================================================
   // Register bus source
   // ==========================================================================
-  // The APB access owns the bus whenever it is present. The serial test data
-  // register will join here as a second source that waits one cycle behind it.
-  assign bus_valid = apb_access;
-  assign bus_write = pwrite;
-  assign bus_addr = paddr[AST_PADDR_W-1:WORD_LSB];
-  assign bus_wdata = pwdata;
-  assign bus_strb = pstrb;
+  // The APB access owns the bus whenever it is present. A TDR access that
+  // meets it waits one cycle, and it cannot wait longer because an APB access
+  // phase always follows a setup cycle.
+  assign tdr_grant = tdr_req & ~apb_access & rst_done;
+
+  assign bus_valid = apb_access | tdr_grant;
+  assign bus_write = apb_access ? pwrite : tdr_write;
+  assign bus_addr = apb_access ? paddr[AST_PADDR_W-1:WORD_LSB] : tdr_addr;
+  assign bus_wdata = apb_access ? pwdata : tdr_wdata;
+  assign bus_strb = apb_access ? pstrb : {AST_STRB_W{1'b1}};
 
 endmodule

@@ -62,7 +62,20 @@ module ast_apb_regs #(
     resume_pos,
     resume_valid,
     blocked,
-    pop
+    pop,
+    fail_total,
+    fail_rows,
+    io_count,
+    count_clear,
+    cfg_io_select,
+    misr_state,
+    cfg_tr_port,
+    cfg_tr_size,
+    cfg_tr_base,
+    tr_advance,
+    tr_window,
+    tr_mismatch,
+    st_tr_abort_held
 );
 
   `include "ast_defs.vh"
@@ -102,6 +115,23 @@ module ast_apb_regs #(
   localparam integer INFO_VALID_BIT = 31;
   localparam integer NUM_HIGH_W = AST_OPNUM_W - AST_REG_W;
   localparam integer MASK_HIGH_W = AST_DATA_W - 2 * AST_REG_W;
+
+  // counter and transparent registers
+  localparam integer TOTAL_W = 32;
+  localparam integer IO_W = 16;
+  localparam integer TR_WINDOW_W = 16;
+  localparam integer TR_PORT_LSB = 0;
+  localparam integer TR_SIZE_LSB = 4;
+  localparam integer TR_SIZE_W = 3;
+  localparam integer TR_SIZE_MIN_LOG2 = 4;
+  localparam [AST_REG_W-1:0] IO_SELECT_BITS = 32'h0000_0007;
+  localparam [AST_REG_W-1:0] TR_CTRL_BITS = 32'h0000_0077;
+  localparam [AST_REG_W-1:0] TR_BASE_BITS = 32'h0000_FFFF;
+  localparam integer COUNT_SEL_LSB = 5;
+  localparam integer IO_INDEX_W = 7;
+  localparam [WORD_W-1:0] IO_COUNT_WORD0 = AST_REG_IO_COUNT0[AST_PADDR_W-1:WORD_LSB];
+  localparam [WORD_W-1:0] IO_COUNT_WORDS = AST_DATA_W[WORD_W-1:0];
+  localparam [TR_SIZE_W:0] TR_SIZE_SHIFT0 = TR_SIZE_MIN_LOG2[TR_SIZE_W:0];
 
   // ports that exist in this cluster
   localparam [AST_MAX_PORTS-1:0] EXIST_PORTS = (1 << NUM_PORTS) - 1;
@@ -188,6 +218,23 @@ module ast_apb_regs #(
   // collars
   input wire [AST_MAX_PORTS-1:0] blocked;
 
+  // fail counters
+  input wire [AST_MAX_PORTS*TOTAL_W-1:0] fail_total;
+  input wire [AST_MAX_PORTS*TOTAL_W-1:0] fail_rows;
+  input wire [AST_DATA_W*IO_W-1:0] io_count;
+  output wire count_clear;
+  output wire [AST_PORT_W-1:0] cfg_io_select;
+
+  // transparent engine
+  input wire [AST_DATA_W-1:0] misr_state;
+  output wire [AST_PORT_W-1:0] cfg_tr_port;
+  output wire [TR_SIZE_W-1:0] cfg_tr_size;
+  output wire [AST_ADDR_W-1:0] cfg_tr_base;
+  input wire tr_advance;
+  input wire [TR_WINDOW_W-1:0] tr_window;
+  input wire tr_mismatch;
+  input wire st_tr_abort_held;
+
   // ==========================================================================
   // Address decode
   // ==========================================================================
@@ -242,19 +289,37 @@ module ast_apb_regs #(
   wire sel_fail_pos_hi = is_word(bus_addr, AST_REG_FAIL_POS_HI);
   wire sel_fail_pop = is_word(bus_addr, AST_REG_FAIL_POP);
 
-  // Counters, IO_SELECT, COUNT_CLEAR, MISR and TR_* stay unmapped until the
-  // counter, MISR and transparent units are built.
+  wire sel_fail_total = (bus_addr[AST_PADDR_W-1:COUNT_SEL_LSB] ==
+                         AST_REG_FAIL_TOTAL0[AST_PADDR_W-1:COUNT_SEL_LSB]);
+  wire sel_fail_rows = (bus_addr[AST_PADDR_W-1:COUNT_SEL_LSB] ==
+                        AST_REG_FAIL_ROWS0[AST_PADDR_W-1:COUNT_SEL_LSB]);
+  wire sel_io_select = is_word(bus_addr, AST_REG_IO_SELECT);
+  wire sel_count_clear = is_word(bus_addr, AST_REG_COUNT_CLEAR);
+  wire sel_misr0 = is_word(bus_addr, AST_REG_MISR0);
+  wire sel_misr1 = is_word(bus_addr, AST_REG_MISR1);
+  wire sel_misr2 = is_word(bus_addr, AST_REG_MISR2);
+  wire sel_tr_ctrl = is_word(bus_addr, AST_REG_TR_CTRL);
+  wire sel_tr_base = is_word(bus_addr, AST_REG_TR_BASE);
+  wire sel_tr_window = is_word(bus_addr, AST_REG_TR_WINDOW);
+  wire sel_tr_status = is_word(bus_addr, AST_REG_TR_STATUS);
+
+  // IO_COUNT0 to IO_COUNT71 at word offsets 0x80 to 0xC7
+  wire [WORD_W-1:0] io_word = bus_addr - IO_COUNT_WORD0;
+  wire sel_io_count = (bus_addr >= IO_COUNT_WORD0) && (io_word < IO_COUNT_WORDS);
 
   wire sel_read_only = sel_id | sel_status | sel_untested |
       sel_skip_lo | sel_skip_hi | sel_resume_lo | sel_resume_hi |
       sel_fail_info | sel_fail_addr | sel_fail_bits0 | sel_fail_bits1 |
-      sel_fail_bits2 | sel_fail_pos_lo | sel_fail_pos_hi;
+      sel_fail_bits2 | sel_fail_pos_lo | sel_fail_pos_hi |
+      sel_fail_total | sel_fail_rows | sel_misr0 | sel_misr1 | sel_misr2 |
+      sel_tr_window | sel_tr_status | sel_io_count;
 
   wire sel_config = sel_port_en | sel_timeout | sel_pause0 | sel_pause1 |
       sel_loop0 | sel_loop1 | sel_mask0 | sel_mask1 | sel_mask2 | sel_seed |
-      sel_order;
+      sel_order | sel_io_select | sel_tr_ctrl | sel_tr_base;
 
-  wire sel_mapped = sel_read_only | sel_config | sel_ctrl | sel_blocked | sel_fail_pop;
+  wire sel_mapped = sel_read_only | sel_config | sel_ctrl | sel_blocked | sel_fail_pop |
+      sel_count_clear;
 
   // ==========================================================================
   // Write qualification
@@ -266,6 +331,44 @@ module ast_apb_regs #(
 
   wire config_write = write_access & ~st_busy;
   wire ctrl_write = write_access & sel_ctrl & bus_strb[0];
+
+  // ==========================================================================
+  // Transparent slice
+  // ==========================================================================
+  reg [AST_REG_W-1:0] io_select_q;
+  reg [AST_REG_W-1:0] tr_ctrl_q;
+  reg [AST_REG_W-1:0] tr_base_q;
+
+  // The slice base keeps the bits written, and the bits below S are masked
+  // wherever it is used or read. After a run it moves to the next slice and
+  // returns to 0 when that slice would not fit below WORDS.
+  wire [TR_SIZE_W-1:0] tr_size = tr_ctrl_q[TR_SIZE_LSB+:TR_SIZE_W];
+  wire [AST_PORT_W-1:0] tr_port = tr_ctrl_q[TR_PORT_LSB+:AST_PORT_W];
+  wire [AST_WORDS_W-1:0] tr_words = {{(AST_WORDS_W - 1) {1'b0}}, 1'b1} << ({1'b0, tr_size} + TR_SIZE_SHIFT0);
+  wire [AST_ADDR_W-1:0] tr_low_mask = tr_words[AST_ADDR_W-1:0] - 1'b1;
+  wire [AST_ADDR_W-1:0] tr_base_value = tr_base_q[AST_ADDR_W-1:0] & ~tr_low_mask;
+  wire [AST_WORDS_W:0] tr_base_next_end = {2'b00, tr_base_value} + {tr_words, 1'b0};
+
+  reg [AST_WORDS_W-1:0] port_words;
+  integer word_port;
+
+  always @(*) begin
+    port_words = {AST_WORDS_W{1'b0}};
+    for (word_port = 0; word_port < NUM_PORTS; word_port = word_port + 1) begin
+      if (tr_port == word_port[AST_PORT_W-1:0])
+        port_words = PORT_WORDS[word_port*AST_WORDS_W+:AST_WORDS_W];
+    end
+  end
+
+  wire [AST_REG_W-1:0] tr_base_advanced =
+      (tr_base_next_end > {1'b0, port_words}) ? {AST_REG_W{1'b0}} :
+      {{(AST_REG_W - AST_ADDR_W) {1'b0}}, tr_base_value + tr_words[AST_ADDR_W-1:0]};
+
+  assign cfg_io_select = io_select_q[AST_PORT_W-1:0];
+  assign cfg_tr_port   = tr_port;
+  assign cfg_tr_size   = tr_size;
+  assign cfg_tr_base   = tr_base_value;
+  assign count_clear   = write_access & sel_count_clear & bus_strb[0] & bus_wdata[0];
 
   // ==========================================================================
   // Configuration registers
@@ -291,6 +394,9 @@ module ast_apb_regs #(
   reg [AST_REG_W-1:0] mask1_next;
   reg [AST_REG_W-1:0] mask2_next;
   reg [AST_REG_W-1:0] seed_next;
+  reg [AST_REG_W-1:0] io_select_next;
+  reg [AST_REG_W-1:0] tr_ctrl_next;
+  reg [AST_REG_W-1:0] tr_base_next;
 
   always @(*) begin
     port_en_next = port_en_q;
@@ -303,6 +409,9 @@ module ast_apb_regs #(
     mask1_next = mask1_q;
     mask2_next = mask2_q;
     seed_next = seed_q;
+    io_select_next = io_select_q;
+    tr_ctrl_next = tr_ctrl_q;
+    tr_base_next = tr_advance ? tr_base_advanced : tr_base_q;
     if (config_write) begin
       if (sel_port_en) port_en_next = merge_bytes(port_en_q, bus_wdata, bus_strb) & PORT_EN_BITS;
       if (sel_timeout) timeout_next = merge_bytes(timeout_q, bus_wdata, bus_strb);
@@ -314,6 +423,10 @@ module ast_apb_regs #(
       if (sel_mask1) mask1_next = merge_bytes(mask1_q, bus_wdata, bus_strb);
       if (sel_mask2) mask2_next = merge_bytes(mask2_q, bus_wdata, bus_strb) & MASK2_BITS;
       if (sel_seed) seed_next = merge_bytes(seed_q, bus_wdata, bus_strb) & SEED_BITS;
+      if (sel_io_select)
+        io_select_next = merge_bytes(io_select_q, bus_wdata, bus_strb) & IO_SELECT_BITS;
+      if (sel_tr_ctrl) tr_ctrl_next = merge_bytes(tr_ctrl_q, bus_wdata, bus_strb) & TR_CTRL_BITS;
+      if (sel_tr_base) tr_base_next = merge_bytes(tr_base_q, bus_wdata, bus_strb) & TR_BASE_BITS;
     end
   end
 
@@ -329,6 +442,9 @@ module ast_apb_regs #(
       mask1_q   <= {AST_REG_W{1'b0}};
       mask2_q   <= {AST_REG_W{1'b0}};
       seed_q    <= SEED_RST;
+      io_select_q <= {AST_REG_W{1'b0}};
+      tr_ctrl_q   <= {AST_REG_W{1'b0}};
+      tr_base_q   <= {AST_REG_W{1'b0}};
     end else begin
       port_en_q <= port_en_next;
       timeout_q <= timeout_next;
@@ -340,6 +456,9 @@ module ast_apb_regs #(
       mask1_q   <= mask1_next;
       mask2_q   <= mask2_next;
       seed_q    <= seed_next;
+      io_select_q <= io_select_next;
+      tr_ctrl_q   <= tr_ctrl_next;
+      tr_base_q   <= tr_base_next;
     end
   end
 
@@ -374,8 +493,10 @@ module ast_apb_regs #(
   // The check runs on the values after this cycle's write and is registered,
   // so a start one cycle after a configuration write sees the new program.
   wire [AST_ERR_W-1:0] check_err_base;
+  wire [AST_ERR_W-1:0] check_err_base_tr;
   wire check_rerun_ok;
   wire check_transp_ok;
+  wire check_tr_size_ok;
 
   ast_prog_check #(
       .NUM_PORTS (NUM_PORTS),
@@ -391,31 +512,44 @@ module ast_apb_regs #(
       .pause0     (pause0_next),
       .pause1     (pause1_next),
       .port_en    (port_en_next[AST_MAX_PORTS-1:0]),
+      .tr_port    (tr_ctrl_next[TR_PORT_LSB+:AST_PORT_W]),
+      .tr_size    (tr_ctrl_next[TR_SIZE_LSB+:TR_SIZE_W]),
       .err_base   (check_err_base),
+      .err_base_tr(check_err_base_tr),
       .rerun_ok   (check_rerun_ok),
-      .transp_ok  (check_transp_ok)
+      .transp_ok  (check_transp_ok),
+      .tr_size_ok (check_tr_size_ok)
   );
 
   reg [AST_ERR_W-1:0] err_base_q;
   reg rerun_ok_q;
   reg transp_ok_q;
+  reg [AST_ERR_W-1:0] err_base_tr_q;
+  reg tr_size_ok_q;
 
   // The reset values are the check of the power-on configuration: the March
   // C- program passes every rule, its first entry is a plain write element,
   // and its initial write is not in transparent form.
-  localparam [AST_ERR_W-1:0] POR_ERR_BASE  = AST_ERR_NONE;
-  localparam                 POR_RERUN_OK  = 1'b1;
-  localparam                 POR_TRANSP_OK = 1'b0;
+  localparam [AST_ERR_W-1:0] POR_ERR_BASE = AST_ERR_NONE;
+  localparam POR_RERUN_OK = 1'b1;
+  localparam POR_TRANSP_OK = 1'b0;
+  localparam [AST_ERR_W-1:0] POR_ERR_BASE_TR = AST_ERR_NONE;
+  localparam                 POR_TR_SIZE_OK = (NUM_PORTS > 0) &&
+      (PORT_WORDS[AST_WORDS_W-1:0] >= (1 << TR_SIZE_MIN_LOG2));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      err_base_q  <= POR_ERR_BASE;
-      rerun_ok_q  <= POR_RERUN_OK;
+      err_base_q <= POR_ERR_BASE;
+      rerun_ok_q <= POR_RERUN_OK;
       transp_ok_q <= POR_TRANSP_OK;
+      err_base_tr_q <= POR_ERR_BASE_TR;
+      tr_size_ok_q <= POR_TR_SIZE_OK;
     end else begin
-      err_base_q  <= check_err_base;
-      rerun_ok_q  <= check_rerun_ok;
+      err_base_q <= check_err_base;
+      rerun_ok_q <= check_rerun_ok;
       transp_ok_q <= check_transp_ok;
+      err_base_tr_q <= check_err_base_tr;
+      tr_size_ok_q <= check_tr_size_ok;
     end
   end
 
@@ -456,13 +590,15 @@ module ast_apb_regs #(
   assign cmd_mode = mode_next;
   assign cmd_transparent = transp_next;
 
+  wire [AST_ERR_W-1:0] err_base_run = transp_next ? err_base_tr_q : err_base_q;
+
   always @(*) begin
-    if (err_base_q != AST_ERR_NONE) cmd_start_err = err_base_q;
+    if (err_base_run != AST_ERR_NONE) cmd_start_err = err_base_run;
     else if (mode_next == MODE_REFUSED ||
              (transp_next && mode_next != AST_MODE_NORMAL) ||
              (mode_next == AST_MODE_RERUN && !rerun_ok_q))
       cmd_start_err = AST_ERR_MODE;
-    else if (transp_next && !transp_ok_q) cmd_start_err = AST_ERR_TRANSP;
+    else if (transp_next && !(transp_ok_q && tr_size_ok_q)) cmd_start_err = AST_ERR_TRANSP;
     else cmd_start_err = AST_ERR_NONE;
   end
 
@@ -527,6 +663,12 @@ module ast_apb_regs #(
 
   localparam integer PORTS_PAD_W = AST_REG_W - AST_MAX_PORTS;
 
+  wire [AST_PORT_W-1:0] count_index = bus_addr[WORD_LSB+:AST_PORT_W];
+
+  // padded to every 7-bit index, so no read passes the end of the counters
+  localparam integer IO_PAD_W = ((1 << IO_INDEX_W) - AST_DATA_W) * IO_W;
+  wire [(1<<IO_INDEX_W)*IO_W-1:0] io_count_padded = {{IO_PAD_W{1'b0}}, io_count};
+
   reg [AST_REG_W-1:0] head_value;
   reg [AST_REG_W-1:0] read_value;
 
@@ -572,6 +714,21 @@ module ast_apb_regs #(
       read_value = position_high(
         resume_pos[AST_POS_W-1-:NUM_HIGH_W], resume_pos[AST_PORT_W-1:0], resume_valid
       );
+    if (sel_fail_total) read_value = fail_total[count_index*TOTAL_W+:TOTAL_W];
+    if (sel_fail_rows) read_value = fail_rows[count_index*TOTAL_W+:TOTAL_W];
+    if (sel_io_select) read_value = io_select_q;
+    if (sel_misr0) read_value = misr_state[0+:AST_REG_W];
+    if (sel_misr1) read_value = misr_state[AST_REG_W+:AST_REG_W];
+    if (sel_misr2)
+      read_value = {{(AST_REG_W - MASK_HIGH_W) {1'b0}}, misr_state[AST_DATA_W-1:2*AST_REG_W]};
+    if (sel_tr_ctrl) read_value = tr_ctrl_q;
+    if (sel_tr_base) read_value = {{(AST_REG_W - AST_ADDR_W) {1'b0}}, tr_base_value};
+    if (sel_tr_window) read_value = {{(AST_REG_W - TR_WINDOW_W) {1'b0}}, tr_window};
+    if (sel_tr_status) read_value = {{(AST_REG_W - 2) {1'b0}}, st_tr_abort_held, tr_mismatch};
+    if (sel_io_count)
+      read_value = {
+        {(AST_REG_W - IO_W) {1'b0}}, io_count_padded[io_word[IO_INDEX_W-1:0]*IO_W+:IO_W]
+      };
   end
 
   always @(*) begin

@@ -20,6 +20,7 @@ module ast_fail_fifo (
     resume_set,
     resume_op,
     pop,
+    stop_hit,
     stop_fs,
     overflow,
     fifo_count,
@@ -77,6 +78,7 @@ module ast_fail_fifo (
   input wire [AST_OPNUM_W-1:0] resume_op;
   input wire pop;
 
+  output wire stop_hit;
   output reg stop_fs;
   output reg overflow;
   output reg [AST_FIFO_CNT_W-1:0] fifo_count;
@@ -319,6 +321,10 @@ module ast_fail_fifo (
     endcase
   end
 
+  // The sequencer takes stop_hit at the release edge of a pass, because the
+  // records of the last op log at that edge and stop_fs would come too late.
+  assign stop_hit = stop_now & ~stop_done_q & ~pass_start & ~run_start;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       overflow    <= 1'b0;
@@ -326,7 +332,7 @@ module ast_fail_fifo (
       stop_done_q <= 1'b0;
       stop_fs     <= 1'b0;
     end else begin
-      stop_fs <= stop_now & ~stop_done_q & ~pass_start & ~run_start;
+      stop_fs <= stop_hit;
 
       if (run_start) begin
         overflow <= 1'b0;

@@ -53,12 +53,12 @@ module ast_lookahead (
   // Segment build
   // --------------------------------------------------------------------------
   function [SEG_W-1:0] make_segment;
-    input is_end;
+    input end_flag;
     input [AST_ENTRY_W-1:0] index;
-    input [AST_ENTRY_BITS-1:0] entry;
-    input [AST_ROM_W-1:0] element;
-    input [AST_LOOP0_W-1:0] count0;
-    input [AST_LOOP1_W-1:0] count1;
+    input [AST_ENTRY_BITS-1:0] entry_word;
+    input [AST_ROM_W-1:0] element_word;
+    input [AST_LOOP0_W-1:0] iter0;
+    input [AST_LOOP1_W-1:0] iter1;
     input has_pause;
     input pause_sel;
     input [2:0] first0;
@@ -68,21 +68,21 @@ module ast_lookahead (
     reg [2:0] ord;
     reg [2:0] bg;
     begin
-      var0 = first0 + count0[2:0];
-      var1 = first1 + count1;
-      ord = entry[AST_ENT_ORD_LSB+:AST_ENT_ORD_W];
-      bg = entry[AST_ENT_BG_LSB+:AST_ENT_BG_W];
+      var0 = first0 + iter0[2:0];
+      var1 = first1 + iter1;
+      ord = entry_word[AST_ENT_ORD_LSB+:AST_ENT_ORD_W];
+      bg = entry_word[AST_ENT_BG_LSB+:AST_ENT_BG_W];
       make_segment = {SEG_W{1'b0}};
-      make_segment[SEG_END] = is_end;
+      make_segment[SEG_END] = end_flag;
       make_segment[SEG_ENTRY+:AST_ENTRY_W] = index;
-      make_segment[SEG_ELEM+:AST_ROM_W] = element;
+      make_segment[SEG_ELEM+:AST_ROM_W] = element_word;
       make_segment[SEG_ORDER+:3] = (ord == AST_ORD_LOOPVAR) ? var1[2:0] : ord;
-      make_segment[SEG_DOWN] = entry[AST_ENT_DOWN_BIT];
+      make_segment[SEG_DOWN] = entry_word[AST_ENT_DOWN_BIT];
       make_segment[SEG_I+:5] = var1;
       make_segment[SEG_BG+:3] = (bg == AST_BG_LOOPVAR) ? var0 : bg;
-      make_segment[SEG_INV] = entry[AST_ENT_INV_BIT];
-      make_segment[SEG_LOOP0+:AST_LOOP0_W] = count0;
-      make_segment[SEG_LOOP1+:AST_LOOP1_W] = count1;
+      make_segment[SEG_INV] = entry_word[AST_ENT_INV_BIT];
+      make_segment[SEG_LOOP0+:AST_LOOP0_W] = iter0;
+      make_segment[SEG_LOOP1+:AST_LOOP1_W] = iter1;
       make_segment[SEG_PAUSE] = has_pause;
       make_segment[SEG_PSEL] = pause_sel;
     end

@@ -77,7 +77,6 @@ module ast_mbist #(
   output wire pslverr;
 
   // serial test data register, tck domain
-  // verilator lint_off UNUSEDSIGNAL
   input wire tck;
   input wire trst_n;
   input wire tdr_sel;
@@ -85,7 +84,6 @@ module ast_mbist #(
   input wire tdr_shift;
   input wire tdr_update;
   input wire tdi;
-  // verilator lint_on UNUSEDSIGNAL
   output wire tdo;
 
   // memory ports, inputs above the cluster's port count are ignored
@@ -117,9 +115,64 @@ module ast_mbist #(
       .rst_sync_n(rst_sync_n)
   );
 
-  // The serial register is not built yet, so tdo is held low and the tck pins
-  // are unused.
-  assign tdo = 1'b0;
+  // ==========================================================================
+  // Serial test data register
+  // ==========================================================================
+  wire tdr_rst_n;
+  wire tdr_req_toggle;
+  wire tdr_cmd_write;
+  wire [AST_PADDR_W-1:WORD_LSB] tdr_cmd_addr;
+  wire [AST_REG_W-1:0] tdr_cmd_wdata;
+  wire tdr_ack_toggle;
+  wire [AST_REG_W-1:0] tdr_rsp_rdata;
+  wire tdr_rsp_err;
+  wire tdr_req;
+  wire tdr_write;
+  wire [AST_PADDR_W-1:WORD_LSB] tdr_addr;
+  wire [AST_REG_W-1:0] tdr_wdata;
+  wire tdr_grant;
+  wire [AST_REG_W-1:0] bus_rdata;
+  wire bus_err;
+
+  ast_tdr u_tdr (
+      .tck        (tck),
+      .trst_n     (trst_n),
+      .core_rst_n (rst_sync_n),
+      .tdr_sel    (tdr_sel),
+      .tdr_capture(tdr_capture),
+      .tdr_shift  (tdr_shift),
+      .tdr_update (tdr_update),
+      .tdi        (tdi),
+      .tdo        (tdo),
+      .tdr_rst_n  (tdr_rst_n),
+      .req_toggle (tdr_req_toggle),
+      .cmd_write  (tdr_cmd_write),
+      .cmd_addr   (tdr_cmd_addr),
+      .cmd_wdata  (tdr_cmd_wdata),
+      .ack_toggle (tdr_ack_toggle),
+      .rsp_rdata  (tdr_rsp_rdata),
+      .rsp_err    (tdr_rsp_err)
+  );
+
+  ast_tdr_link u_tdr_link (
+      .clk       (clk),
+      .rst_n     (rst_sync_n),
+      .tdr_rst_n (tdr_rst_n),
+      .req_toggle(tdr_req_toggle),
+      .cmd_write (tdr_cmd_write),
+      .cmd_addr  (tdr_cmd_addr),
+      .cmd_wdata (tdr_cmd_wdata),
+      .ack_toggle(tdr_ack_toggle),
+      .rsp_rdata (tdr_rsp_rdata),
+      .rsp_err   (tdr_rsp_err),
+      .tdr_req   (tdr_req),
+      .tdr_write (tdr_write),
+      .tdr_addr  (tdr_addr),
+      .tdr_wdata (tdr_wdata),
+      .tdr_grant (tdr_grant),
+      .bus_rdata (bus_rdata),
+      .bus_err   (bus_err)
+  );
 
   // ==========================================================================
   // Register access and register file
@@ -129,8 +182,6 @@ module ast_mbist #(
   wire [AST_PADDR_W-1:WORD_LSB] bus_addr;
   wire [AST_REG_W-1:0] bus_wdata;
   wire [AST_STRB_W-1:0] bus_strb;
-  wire [AST_REG_W-1:0] bus_rdata;
-  wire bus_err;
 
   ast_access u_access (
       .psel     (psel),
@@ -150,7 +201,12 @@ module ast_mbist #(
       .bus_wdata(bus_wdata),
       .bus_strb (bus_strb),
       .bus_rdata(bus_rdata),
-      .bus_err  (bus_err)
+      .bus_err  (bus_err),
+      .tdr_req  (tdr_req),
+      .tdr_write(tdr_write),
+      .tdr_addr (tdr_addr),
+      .tdr_wdata(tdr_wdata),
+      .tdr_grant(tdr_grant)
   );
 
   // commands and configuration
@@ -202,6 +258,30 @@ module ast_mbist #(
   wire resume_valid;
   wire pop;
   wire [AST_MAX_PORTS-1:0] blocked;
+
+  // fail counters
+  localparam integer TOTAL_W = 32;
+  localparam integer IO_W = 16;
+  wire [AST_MAX_PORTS*TOTAL_W-1:0] fail_total;
+  wire [AST_MAX_PORTS*TOTAL_W-1:0] fail_rows;
+  wire [AST_DATA_W*IO_W-1:0] io_count;
+  wire count_clear;
+  wire [AST_PORT_W-1:0] cfg_io_select;
+
+  // transparent engine
+  localparam integer TR_SIZE_W = 3;
+  localparam integer TR_WINDOW_W = 16;
+  localparam [3:0] TR_SIZE_MIN_LOG2 = 4'd4;
+  wire [AST_DATA_W-1:0] misr_state;
+  wire [AST_PORT_W-1:0] cfg_tr_port;
+  wire [TR_SIZE_W-1:0] cfg_tr_size;
+  wire [AST_ADDR_W-1:0] cfg_tr_base;
+  wire tr_go;
+  wire tr_end;
+  wire run_transparent;
+  wire [TR_WINDOW_W-1:0] tr_window;
+  wire tr_mismatch;
+  wire st_tr_abort_held;
 
   ast_apb_regs #(
       .NUM_PORTS (NUM_PORTS),
@@ -263,7 +343,20 @@ module ast_mbist #(
       .resume_pos       (resume_pos),
       .resume_valid     (resume_valid),
       .blocked          (blocked),
-      .pop              (pop)
+      .pop              (pop),
+      .fail_total       (fail_total),
+      .fail_rows        (fail_rows),
+      .io_count         (io_count),
+      .count_clear      (count_clear),
+      .cfg_io_select    (cfg_io_select),
+      .misr_state       (misr_state),
+      .cfg_tr_port      (cfg_tr_port),
+      .cfg_tr_size      (cfg_tr_size),
+      .cfg_tr_base      (cfg_tr_base),
+      .tr_advance       (tr_end),
+      .tr_window        (tr_window),
+      .tr_mismatch      (tr_mismatch),
+      .st_tr_abort_held (st_tr_abort_held)
   );
 
   assign done = st_done;
@@ -309,6 +402,7 @@ module ast_mbist #(
   // pass control
   wire [AST_LAT_W-1:0] grp_lat;
   wire fail_any_ks;
+  wire stop_hit;
   wire stop_fs;
   wire [1:0] run_mode;
   wire run_start;
@@ -341,6 +435,11 @@ module ast_mbist #(
       .cmd_mode         (cmd_mode),
       .cmd_transparent  (cmd_transparent),
       .cmd_start_err    (cmd_start_err),
+      .cfg_tr_port      (cfg_tr_port),
+      .tr_go            (tr_go),
+      .tr_end           (tr_end),
+      .run_transparent  (run_transparent),
+      .st_tr_abort_held (st_tr_abort_held),
       .hold_req         (seq_hold_req),
       .hold_ack         (hold_ack),
       .test_mode        (test_mode),
@@ -369,6 +468,7 @@ module ast_mbist #(
       .op_num_is        (op_num_is),
       .grp_lat          (grp_lat),
       .fail_any_ks      (fail_any_ks),
+      .stop_hit         (stop_hit),
       .stop_fs          (stop_fs),
       .fifo_count       (fifo_count),
       .run_mode         (run_mode),
@@ -431,6 +531,20 @@ module ast_mbist #(
   // ==========================================================================
   wire [ALL_DATA_W-1:0] cap_data_cs;
 
+  // A transparent run drives the collars from the engine, and the sequencer
+  // issues nothing until it ends.
+  wire tr_valid_is;
+  wire tr_read_is;
+  wire [AST_ADDR_W-1:0] tr_addr_is;
+  wire [AST_DATA_W-1:0] tr_wdata_is;
+  wire [AST_DATA_W-1:0] tr_wmask_is;
+
+  wire col_valid_is = run_transparent ? tr_valid_is : op_valid_is;
+  wire col_read_is = run_transparent ? tr_read_is : op_read_is;
+  wire [AST_ADDR_W-1:0] col_addr_is = run_transparent ? tr_addr_is : addr_is;
+  wire [AST_DATA_W-1:0] col_wdata_is = run_transparent ? tr_wdata_is : wdata_is;
+  wire [AST_DATA_W-1:0] col_wmask_is = run_transparent ? tr_wmask_is : wmask_is;
+
   genvar p;
   generate
     for (p = 0; p < AST_MAX_PORTS; p = p + 1) begin : g_port
@@ -449,12 +563,12 @@ module ast_mbist #(
             .clk        (clk),
             .rst_n      (rst_sync_n),
             .test_mode  (test_mode[p]),
-            .op_valid_is(op_valid_is),
-            .op_read_is (op_read_is),
+            .op_valid_is(col_valid_is),
+            .op_read_is (col_read_is),
             .op_sel_is  (op_ports_is[p]),
-            .addr_is    (addr_is),
-            .wdata_is   (wdata_is),
-            .wmask_is   (wmask_is),
+            .addr_is    (col_addr_is),
+            .wdata_is   (col_wdata_is),
+            .wmask_is   (col_wmask_is),
             .func_req   (func_req[p]),
             .func_we    (func_we[p]),
             .func_addr  (func_addr[p*AST_ADDR_W+:AST_ADDR_W]),
@@ -494,6 +608,7 @@ module ast_mbist #(
   wire [AST_LOOP0_W-1:0] tag_loop0_ks;
   wire [AST_LOOP1_W-1:0] tag_loop1_ks;
   wire [AST_OPNUM_W-1:0] tag_num_ks;
+  wire cmp_fail_any_ks;
 
   ast_compare #(
       .NUM_PORTS (NUM_PORTS),
@@ -528,25 +643,41 @@ module ast_mbist #(
       .tag_loop0_ks (tag_loop0_ks),
       .tag_loop1_ks (tag_loop1_ks),
       .tag_num_ks   (tag_num_ks),
-      .fail_any_ks  (fail_any_ks)
+      .fail_any_ks  (cmp_fail_any_ks)
   );
 
-  // stored_ports_fs feeds the fail counters, which are not built yet
-  // verilator lint_off UNUSEDSIGNAL
   wire [AST_MAX_PORTS-1:0] stored_ports_fs;
-  // verilator lint_on UNUSEDSIGNAL
+
+  // transparent mismatch record in place of the compare
+  wire tr_fail_ks;
+  wire [AST_DATA_W-1:0] tr_bits_ks;
+  wire [AST_ENTRY_W-1:0] tr_entry_ks;
+  wire [AST_OPNUM_W-1:0] tr_num_ks;
+  wire [AST_MAX_PORTS-1:0] tr_port_bit = {{(AST_MAX_PORTS - 1) {1'b0}}, 1'b1} << cfg_tr_port;
+
+  wire [AST_MAX_PORTS-1:0] fifo_ports_ks =
+      run_transparent ? (tr_fail_ks ? tr_port_bit : {AST_MAX_PORTS{1'b0}}) : fail_ports_ks;
+  wire [ALL_DATA_W-1:0] fifo_bits_ks = run_transparent ? {AST_MAX_PORTS{tr_bits_ks}} : fail_bits_ks;
+  wire [AST_ADDR_W-1:0] fifo_addr_ks = run_transparent ? cfg_tr_base : tag_addr_ks;
+  wire [AST_ENTRY_W-1:0] fifo_entry_ks = run_transparent ? tr_entry_ks : tag_entry_ks;
+  wire [AST_OPIDX_W-1:0] fifo_index_ks = run_transparent ? {AST_OPIDX_W{1'b0}} : tag_index_ks;
+  wire [AST_LOOP0_W-1:0] fifo_loop0_ks = run_transparent ? {AST_LOOP0_W{1'b0}} : tag_loop0_ks;
+  wire [AST_LOOP1_W-1:0] fifo_loop1_ks = run_transparent ? {AST_LOOP1_W{1'b0}} : tag_loop1_ks;
+  wire [AST_OPNUM_W-1:0] fifo_num_ks = run_transparent ? tr_num_ks : tag_num_ks;
+
+  assign fail_any_ks = cmp_fail_any_ks | tr_fail_ks;
 
   ast_fail_fifo u_fail_fifo (
       .clk            (clk),
       .rst_n          (rst_sync_n),
-      .fail_ports_ks  (fail_ports_ks),
-      .fail_bits_ks   (fail_bits_ks),
-      .tag_addr_ks    (tag_addr_ks),
-      .tag_entry_ks   (tag_entry_ks),
-      .tag_index_ks   (tag_index_ks),
-      .tag_loop0_ks   (tag_loop0_ks),
-      .tag_loop1_ks   (tag_loop1_ks),
-      .tag_num_ks     (tag_num_ks),
+      .fail_ports_ks  (fifo_ports_ks),
+      .fail_bits_ks   (fifo_bits_ks),
+      .tag_addr_ks    (fifo_addr_ks),
+      .tag_entry_ks   (fifo_entry_ks),
+      .tag_index_ks   (fifo_index_ks),
+      .tag_loop0_ks   (fifo_loop0_ks),
+      .tag_loop1_ks   (fifo_loop1_ks),
+      .tag_num_ks     (fifo_num_ks),
       .run_mode       (run_mode),
       .run_start      (run_start),
       .pass_start     (pass_start),
@@ -554,6 +685,7 @@ module ast_mbist #(
       .resume_set     (resume_set),
       .resume_op      (resume_op),
       .pop            (pop),
+      .stop_hit       (stop_hit),
       .stop_fs        (stop_fs),
       .overflow       (overflow),
       .fifo_count     (fifo_count),
@@ -570,6 +702,80 @@ module ast_mbist #(
       .resume_pos     (resume_pos),
       .resume_valid   (resume_valid),
       .stored_ports_fs(stored_ports_fs)
+  );
+
+  // ==========================================================================
+  // Fail counters
+  // ==========================================================================
+  // The compare records feed the counters directly, so a transparent
+  // signature record is logged but never counted as a failing read.
+  ast_fail_count u_fail_count (
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .run_mode       (run_mode),
+      .pass_start     (pass_start),
+      .count_clear    (count_clear),
+      .io_select      (cfg_io_select),
+      .grp_cmux_log2  (geo_cmux_log2),
+      .fail_ports_ks  (fail_ports_ks),
+      .fail_bits_ks   (fail_bits_ks),
+      .tag_addr_ks    (tag_addr_ks),
+      .tag_entry_ks   (tag_entry_ks),
+      .tag_loop0_ks   (tag_loop0_ks),
+      .tag_loop1_ks   (tag_loop1_ks),
+      .stored_ports_fs(stored_ports_fs),
+      .fail_total     (fail_total),
+      .fail_rows      (fail_rows),
+      .io_count       (io_count)
+  );
+
+  // ==========================================================================
+  // Transparent engine
+  // ==========================================================================
+  wire [ALL_DATA_W-1:0] port_width_masks;
+
+  genvar wp;
+  generate
+    for (wp = 0; wp < AST_MAX_PORTS; wp = wp + 1) begin : g_width
+      if (wp < NUM_PORTS) begin : g_port_mask
+        localparam integer WIDTH = ast_port_width(AST_PORT_WIDTH, wp);
+        assign port_width_masks[wp*AST_DATA_W+:AST_DATA_W] =
+            {AST_DATA_W{1'b1}} >> (AST_DATA_W - WIDTH);
+      end else begin : g_no_mask
+        assign port_width_masks[wp*AST_DATA_W+:AST_DATA_W] = {AST_DATA_W{1'b0}};
+      end
+    end
+  endgenerate
+
+  // verilator lint_off UNUSEDSIGNAL
+  wire tr_busy;
+  // verilator lint_on UNUSEDSIGNAL
+
+  ast_transparent u_transparent (
+      .clk        (clk),
+      .rst_n      (rst_sync_n),
+      .run_start  (run_start),
+      .tr_go      (tr_go),
+      .cfg_order  (cfg_order),
+      .slice_log2 ({1'b0, cfg_tr_size} + TR_SIZE_MIN_LOG2),
+      .slice_base (cfg_tr_base),
+      .grp_lat    (grp_lat),
+      .width_mask (port_width_masks[cfg_tr_port*AST_DATA_W+:AST_DATA_W]),
+      .cap_data_cs(cap_data_cs[cfg_tr_port*AST_DATA_W+:AST_DATA_W]),
+      .tr_valid_is(tr_valid_is),
+      .tr_read_is (tr_read_is),
+      .tr_addr_is (tr_addr_is),
+      .tr_wdata_is(tr_wdata_is),
+      .tr_wmask_is(tr_wmask_is),
+      .tr_busy    (tr_busy),
+      .tr_end     (tr_end),
+      .tr_fail_ks (tr_fail_ks),
+      .tr_bits_ks (tr_bits_ks),
+      .tr_entry_ks(tr_entry_ks),
+      .tr_num_ks  (tr_num_ks),
+      .misr_state (misr_state),
+      .tr_window  (tr_window),
+      .tr_mismatch(tr_mismatch)
   );
 
 endmodule

@@ -16,9 +16,13 @@ module ast_prog_check #(
     input  wire [ 31:0] pause0,
     input  wire [ 31:0] pause1,
     input  wire [  7:0] port_en,
+    input  wire [  2:0] tr_port,
+    input  wire [  2:0] tr_size,
     output reg  [  3:0] err_base,
+    output reg  [  3:0] err_base_tr,
     output reg          rerun_ok,
-    output reg          transp_ok
+    output reg          transp_ok,
+    output reg          tr_size_ok
 );
 
   `include "ast_defs.vh"
@@ -30,6 +34,8 @@ module ast_prog_check #(
   localparam [AST_ENT_ELEM_W-1:0] ELEM_IDX_LIMIT = AST_ROM_USED[AST_ENT_ELEM_W-1:0];
   localparam [VAR_W-1:0] BG_LAST = 6'd4;
   localparam [VAR_W-1:0] ORDER_LAST = 6'd5;
+  localparam [2:0] TR_SIZE_MAX = 3'd4;
+  localparam integer TR_SIZE_MIN = 16;
 
   // --------------------------------------------------------------------------
   // Group constants
@@ -265,6 +271,12 @@ module ast_prog_check #(
     else if (err_order) err_base = AST_ERR_ORDER;
     else err_base = AST_ERR_NONE;
 
+    // PORT_EN and the group orders do not apply to a transparent run
+    if (err_entry) err_base_tr = AST_ERR_ENTRY;
+    else if (err_loop) err_base_tr = AST_ERR_LOOP;
+    else if (err_pause) err_base_tr = AST_ERR_PAUSE;
+    else err_base_tr = AST_ERR_NONE;
+
     // rerun needs a write-only, class ALL first element
     elem     = rom_element[0+:AST_ROM_W];
     op_count = elem[0+:AST_OPCNT_W];
@@ -291,6 +303,7 @@ module ast_prog_check #(
       if (active[n]) begin
         if (!is_element[n]) form_ok = 1'b0;
         if (ord == AST_ORD_LOOPVAR || entry[AST_ENT_INV_BIT]) form_ok = 1'b0;
+        if (ord == AST_ORD_ROWFAST || ord == AST_ORD_POW2 || ord == 3'd6) form_ok = 1'b0;
         if (order_set && ord != first_order) form_ok = 1'b0;
         order_set   = 1'b1;
         first_order = ord;
@@ -303,7 +316,17 @@ module ast_prog_check #(
         end
       end
     end
-    transp_ok = form_ok && !content;
+    transp_ok  = form_ok && !content;
+
+    // slice of 16 << code words within the selected port
+    tr_size_ok = 1'b0;
+    for (g = 0; g < AST_MAX_PORTS; g = g + 1) begin
+      if (g < NUM_PORTS && tr_port == g[2:0] && tr_size <= TR_SIZE_MAX &&
+          (TR_SIZE_MIN << tr_size) <= ast_port_words(
+              PORT_WORDS, g
+          ))
+        tr_size_ok = 1'b1;
+    end
   end
 
 endmodule

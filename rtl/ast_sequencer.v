@@ -28,6 +28,12 @@ module ast_sequencer #(
     input  wire [  1:0] cmd_mode,
     input  wire         cmd_transparent,
     input  wire [  3:0] cmd_start_err,
+    // transparent engine
+    input  wire [  2:0] cfg_tr_port,
+    output wire         tr_go,
+    input  wire         tr_end,
+    output reg          run_transparent,
+    output reg          st_tr_abort_held,
     // hold handshake
     output reg  [  7:0] hold_req,
     input  wire [  7:0] hold_ack,
@@ -61,6 +67,7 @@ module ast_sequencer #(
     output reg  [  1:0] grp_lat,
     // fail path
     input  wire         fail_any_ks,
+    input  wire         stop_hit,
     input  wire         stop_fs,
     input  wire [  4:0] fifo_count,
     output reg  [  1:0] run_mode,
@@ -158,7 +165,10 @@ module ast_sequencer #(
   reg                          next_exists;
   integer                      g;
 
-  wire    [ AST_MAX_PORTS-1:0] start_ports = cfg_port_en & EXIST_PORTS;
+  // a transparent run holds the TR_CTRL port alone
+  wire    [ AST_MAX_PORTS-1:0] tr_port_bit = {{(AST_MAX_PORTS - 1) {1'b0}}, 1'b1} << cfg_tr_port;
+  wire    [ AST_MAX_PORTS-1:0] start_ports =
+      (cmd_transparent ? tr_port_bit : cfg_port_en) & EXIST_PORTS;
 
   always @* begin
     for (g = 0; g < AST_MAX_GROUPS; g = g + 1) begin
@@ -166,8 +176,9 @@ module ast_sequencer #(
       run_groups[g] = |(run_ports & tab_ports[g*AST_MAX_PORTS+:AST_MAX_PORTS]);
     end
     first_group = {AST_GROUP_W{1'b0}};
-    for (g = AST_MAX_GROUPS - 1; g >= 0; g = g - 1)
-    if (cfg_groups[g]) first_group = g[AST_GROUP_W-1:0];
+    for (g = AST_MAX_GROUPS - 1; g >= 0; g = g - 1) begin
+      if (cfg_groups[g]) first_group = g[AST_GROUP_W-1:0];
+    end
     next_group  = {AST_GROUP_W{1'b0}};
     next_exists = 1'b0;
     for (g = AST_MAX_GROUPS - 1; g >= 0; g = g - 1) begin
@@ -231,14 +242,14 @@ module ast_sequencer #(
   wire idle = (state == ST_IDLE);
   wire held = (state == ST_WAIT) || (state == ST_RUN) || (state == ST_HALT);
 
-  // The transparent engine is not part of this block yet, so a transparent
-  // start that passes the program check is refused with TRANSPARENT.
-  wire [AST_ERR_W-1:0] start_code = (cmd_start_err != AST_ERR_NONE) ? cmd_start_err :
-      cmd_transparent ? AST_ERR_TRANSP : AST_ERR_NONE;
+  // An ABORT after a transparent grant waits for the engine to end, because
+  // stopping mid-march would leave inverted words in the slice.
+  wire tr_holding = run_transparent && (state == ST_RUN);
+  wire [AST_ERR_W-1:0] start_code = cmd_start_err;
   wire start_ok = cmd_start && idle && (start_code == AST_ERR_NONE);
   wire start_refused = cmd_start && idle && (start_code != AST_ERR_NONE);
   wire start_busy = cmd_start && !idle && !cmd_abort;
-  wire abort_now = cmd_abort && held;
+  wire abort_now = cmd_abort && held && !tr_holding;
 
   wire grant = (state == ST_WAIT) && ((hold_ack & grp_ports) == grp_ports) && !abort_now;
   wire timeout = (state == ST_WAIT) && !grant && !abort_now &&
@@ -251,8 +262,8 @@ module ast_sequencer #(
   // Issue decision
   // --------------------------------------------------------------------------
   wire running = (state == ST_RUN);
-  wire stop_hit = running && (stopping || (stop_fs && run_mode != AST_MODE_NORMAL));
-  wire issue_en = running && !stop_hit;
+  wire halt_issue = running && (stopping || (stop_fs && run_mode != AST_MODE_NORMAL));
+  wire issue_en = running && !halt_issue && !run_transparent;
 
   wire [AST_OPCNT_W-1:0] cur_ops = cur_element[0+:AST_OPCNT_W];
   wire [AST_OPIDX_W-1:0] op_next_index = op_index_is + 3'd1;
@@ -270,8 +281,12 @@ module ast_sequencer #(
   wire next_op = issue_en && cur_valid && !cur_addr_done;
   wire issue = take_element || step_addr || next_op;
 
-  wire pass_complete = running && issue_done && !stop_hit && (drain_count == 3'd0) && !abort_now;
-  wire pass_stopped = stop_hit && (drain_count == 3'd0) && !abort_now;
+  // A stopping record of the last op logs at the release edge, a cycle before
+  // stop_fs, so stop_hit from the FIFO turns that release into a stop.
+  wire pass_end = running && issue_done && !halt_issue && (drain_count == 3'd0) && !abort_now;
+  wire end_stop = pass_end && stop_hit && (run_mode != AST_MODE_NORMAL);
+  wire pass_complete = (pass_end && !end_stop) || (tr_holding && tr_end);
+  wire pass_stopped = (halt_issue && (drain_count == 3'd0) && !abort_now) || end_stop;
   wire group_end = pass_complete || timeout;
   wire group_next = group_end && next_exists;
   wire run_end = (group_end && !next_exists) || ((state == ST_ABORT) && (abort_count == 3'd0));
@@ -286,6 +301,7 @@ module ast_sequencer #(
   assign resume_op = op_count;
   assign op_ports_is = grp_ports;
   assign st_busy = !idle;
+  assign tr_go = grant && run_transparent;
 
   // --------------------------------------------------------------------------
   // Op selection
@@ -335,10 +351,14 @@ module ast_sequencer #(
       st_err        <= AST_ERR_NONE;
       st_group      <= {AST_GROUP_W{1'b0}};
       st_untested   <= {AST_MAX_PORTS{1'b0}};
+      run_transparent  <= 1'b0;
+      st_tr_abort_held <= 1'b0;
     end else begin
       // start
       if (start_ok) begin
         run_ports     <= start_ports;
+        run_transparent  <= cmd_transparent;
+        st_tr_abort_held <= 1'b0;
         done_ports    <= {AST_MAX_PORTS{1'b0}};
         run_mode      <= cmd_mode;
         st_done       <= 1'b0;
@@ -383,8 +403,9 @@ module ast_sequencer #(
         hold_req    <= {AST_MAX_PORTS{1'b0}};
         test_mode   <= {AST_MAX_PORTS{1'b0}};
         st_done     <= 1'b1;
-        st_aborted  <= (state == ST_ABORT);
-        st_pass     <= (state != ST_ABORT) && !fail_seen_next && (untested_next == 0);
+        st_aborted  <= (state == ST_ABORT) || st_tr_abort_held || (tr_holding && cmd_abort);
+        st_pass     <= (state != ST_ABORT) && !st_tr_abort_held && !(tr_holding && cmd_abort) &&
+            !fail_seen_next && (untested_next == 0);
         st_untested <= untested_next;
       end else if (grant) begin
         state     <= ST_RUN;
@@ -404,6 +425,7 @@ module ast_sequencer #(
       if (state == ST_ABORT && abort_count != 3'd0) abort_count <= abort_count - 3'd1;
       if (group_end) done_ports <= done_ports_next;
       if (timeout) st_timeout <= 1'b1;
+      if (tr_holding && cmd_abort) st_tr_abort_held <= 1'b1;
     end
   end
 
@@ -428,7 +450,7 @@ module ast_sequencer #(
       drain_count <= grp_lat + DRAIN_BASE;
       op_count    <= {AST_OPNUM_W{1'b0}};
     end else begin
-      if (stop_hit) stopping <= 1'b1;
+      if (halt_issue) stopping <= 1'b1;
 
       if (take_element) begin
         cur_valid   <= 1'b1;

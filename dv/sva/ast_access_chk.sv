@@ -14,7 +14,8 @@ module ast_access_chk (
     input logic [31:0] prdata,
     input logic        pready,
     input logic        pslverr,
-    input logic        bus_valid
+    input logic        bus_valid,
+    input logic        tdr_grant
 );
 
   logic transfer;
@@ -40,9 +41,10 @@ module ast_access_chk (
   assert property (!rst_done |-> !transfer && !bus_valid)
   else $error("a transfer completed in reset");
 
+  // the TDR takes the bus only in a cycle without an APB access phase
   a_bus_follows_transfer :
-  assert property (bus_valid == transfer)
-  else $error("register bus access without an APB transfer, or the reverse");
+  assert property (bus_valid == (transfer || tdr_grant) && !(transfer && tdr_grant))
+  else $error("register bus access without an APB transfer or TDR grant, or both at once");
 
   a_pslverr_in_transfer :
   assert property (pslverr |-> transfer)
@@ -124,5 +126,6 @@ bind ast_mbist ast_access_chk u_access_chk (
     .prdata   (prdata),
     .pready   (pready),
     .pslverr  (pslverr),
-    .bus_valid(bus_valid)
+    .bus_valid(bus_valid),
+    .tdr_grant(tdr_grant)
 );

@@ -11,6 +11,7 @@ module ast_fail_fifo_chk (
     pass_start,
     resume_set,
     pop,
+    stop_hit,
     stop_fs,
     overflow,
     fifo_count,
@@ -38,6 +39,7 @@ module ast_fail_fifo_chk (
   input logic pass_start;
   input logic resume_set;
   input logic pop;
+  input logic stop_hit;
   input logic stop_fs;
   input logic overflow;
   input logic [AST_FIFO_CNT_W-1:0] fifo_count;
@@ -149,6 +151,30 @@ module ast_fail_fifo_chk (
   a_normal_never_stops :
   assert property (##1 $past(run_mode) == AST_MODE_NORMAL |-> !stop_fs);
 
+  // stop decision for the records at the coming edge
+  wire stop_rule = (run_mode == AST_MODE_STOP) ? (eligible != '0) :
+      (run_mode == AST_MODE_RERUN) ? ((eligible & ~stored) != '0) : 1'b0;
+  logic rule_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rule_seen <= 1'b0;
+    end else if (run_start || pass_start) begin
+      rule_seen <= 1'b0;
+    end else if (stop_rule) begin
+      rule_seen <= 1'b1;
+    end
+  end
+
+  a_stop_hit_rule :
+  assert property (stop_hit == (stop_rule && !rule_seen && !pass_start && !run_start));
+
+  a_stop_fs_after_hit :
+  assert property (##1 stop_fs == $past(stop_hit));
+
+  a_stop_hit_not_normal :
+  assert property (run_mode == AST_MODE_NORMAL |-> !stop_hit);
+
   // ==========================================================================
   // Coverage
   // ==========================================================================
@@ -157,6 +183,9 @@ module ast_fail_fifo_chk (
 
   c_full_with_pop :
   cover property (fifo_count == AST_FIFO_DEPTH && pop && eligible != '0);
+
+  c_stop_hit_drop :
+  cover property (stop_hit && run_mode == AST_MODE_RERUN);
 
   c_resume_set_ignored :
   cover property (resume_valid && resume_set && !pass_start && !run_start);
@@ -172,6 +201,7 @@ bind ast_fail_fifo ast_fail_fifo_chk u_fail_fifo_chk (
     .pass_start     (pass_start),
     .resume_set     (resume_set),
     .pop            (pop),
+    .stop_hit       (stop_hit),
     .stop_fs        (stop_fs),
     .overflow       (overflow),
     .fifo_count     (fifo_count),

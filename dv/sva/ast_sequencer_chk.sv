@@ -9,6 +9,7 @@ module ast_sequencer_chk (
     input logic [ 31:0] cfg_pause0,
     input logic [ 31:0] cfg_pause1,
     input logic         cmd_abort,
+    input logic         stop_hit,
     input logic         stop_fs,
     input logic [  7:0] hold_req,
     input logic [  7:0] hold_ack,
@@ -24,6 +25,7 @@ module ast_sequencer_chk (
     input logic [ 39:0] op_num_is,
     input logic [  1:0] grp_lat,
     input logic [  1:0] run_mode,
+    input logic         run_transparent,
     input logic         pass_start,
     input logic         resume_set,
     input logic [ 39:0] resume_op,
@@ -32,10 +34,13 @@ module ast_sequencer_chk (
     input logic         st_stopped,
     input logic         st_wait_drain,
     input logic         st_aborted,
+    input logic [  7:0] st_untested,
     input logic [  2:0] state,
     input logic         running,
     input logic         stopping,
-    input logic         stop_hit,
+    input logic         halt_issue,
+    input logic         pass_end,
+    input logic [  2:0] drain_count,
     input logic         abort_now,
     input logic         want_head,
     input logic         issue_done,
@@ -48,6 +53,11 @@ module ast_sequencer_chk (
     input logic         head_end,
     input logic         head_pauses
 );
+
+  `include "ast_defs.vh"
+
+  // sequencer state code of ST_ABORT
+  localparam logic [2:0] STATE_ABORT = 3'd4;
 
   // --------------------------------------------------------------------------
   // Observers
@@ -138,17 +148,20 @@ module ast_sequencer_chk (
   // --------------------------------------------------------------------------
   // The look-ahead has the next segment ready whenever issue asks for it.
   a_lookahead_ready :
-  assert property (running && !stop_hit && want_head |-> head_valid);
+  assert property (running && !halt_issue && want_head |-> head_valid);
 
   // Between the first and last op of a pass an op issues every cycle,
   // except for pause cycles and after a stop.
   a_one_op_per_cycle :
   assert property (
-      running && !stop_hit && !abort_now && cur_valid &&
+      running && !halt_issue && !abort_now && cur_valid &&
           !(cur_addr_done && ag_last && (head_end || head_pauses)) |=> op_valid_is);
 
+  // the transparent engine issues its own ops
   a_op_after_grant :
-  assert property ($rose(|test_mode) && cfg_order[31:30] == 2'd0 |=> op_valid_is);
+  assert property ($rose(
+      |test_mode
+  ) && cfg_order[31:30] == 2'd0 && !run_transparent |=> op_valid_is);
 
   a_op_numbers :
   assert property (op_valid_is && $past(
@@ -200,6 +213,30 @@ module ast_sequencer_chk (
   a_resume_op :
   assert property (resume_set && pass_has_op |-> resume_op == op_num_is + 40'd1);
 
+  // A stop decided by the records of the last op holds the group instead of
+  // releasing it.
+  a_stop_at_pass_end :
+  assert property (pass_end && stop_hit && run_mode != AST_MODE_NORMAL |=> hold_req == $past(
+      hold_req
+  ) && test_mode == $past(
+      test_mode
+  ) && (run_mode == AST_MODE_STOP ? st_stopped : st_wait_drain));
+
+  a_stop_at_pass_end_resume :
+  assert property (pass_end && stop_hit && run_mode != AST_MODE_NORMAL |-> resume_set);
+
+  a_no_release_on_stop :
+  assert property (running && stop_hit && run_mode != AST_MODE_NORMAL |=> $stable(test_mode));
+
+  a_pass_end_in_normal :
+  assert property (pass_end && run_mode == AST_MODE_NORMAL |-> !resume_set);
+
+  c_stop_at_pass_end :
+  cover property (pass_end && stop_hit && run_mode != AST_MODE_NORMAL);
+
+  c_abort_at_pass_end :
+  cover property (abort_now && running && issue_done && drain_count == 3'd0);
+
   for (genvar lat = 0; lat < 4; lat++) begin : g_lat
     a_abort_release :
     assert property (
@@ -209,6 +246,18 @@ module ast_sequencer_chk (
 
     a_abort_held :
     assert property (abort_now && grp_lat == lat |-> ##(lat+4) hold_req != 8'd0);
+
+    a_abort_untested :
+    assert property (abort_now && grp_lat == lat |-> ##(lat+5) (st_untested & $past(
+        hold_req, lat + 5
+    )) == $past(
+        hold_req, lat + 5
+    ));
+
+    // every stop decision ends in STOPPED, WAIT_DRAIN or an abort
+    a_stop_not_lost :
+    assert property (running && stop_hit && run_mode != AST_MODE_NORMAL && grp_lat == lat |->
+        ##[1:lat + 5] (st_stopped || st_wait_drain || state == STATE_ABORT));
 
     a_release_timing :
     assert property ($fell(

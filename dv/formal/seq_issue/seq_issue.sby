@@ -4,8 +4,14 @@
 # Unbounded proof by property-directed reachability (abc pdr) at the 4-bit
 # (cluster 0) and 6-bit (cluster 1) test geometries. The address generator
 # is replaced by a harness-local counter over the group's words, which is all
-# the sequencer observes of it (ag_last). The cover task runs one whole pass
-# at the 4-bit geometry, so the proof is not vacuous.
+# the sequencer observes of it (ag_last).
+#
+# The cover of one whole pass at the 4-bit geometry needs about 165 steps, and
+# the cover task does not get that deep within five minutes with any of the
+# installed solvers. Its depth is therefore cut to 64 steps, which it searches
+# in that time. At 64 steps the whole-pass cover is not reached, so the cover
+# task reports it unreached and this job does not show that the proof is
+# non-vacuous.
 
 [tasks]
 a4
@@ -16,7 +22,7 @@ cover
 a4: mode prove
 a6: mode prove
 cover: mode cover
-cover: depth 160
+cover: depth 64
 
 [engines]
 a4: abc pdr

@@ -2,7 +2,7 @@
 // tb_fail_fifo.sv : fail FIFO against a reference queue
 // ============================================================================
 
-module tb;
+module tb_fail_fifo;
 
   localparam int PORTS = 8;
   localparam int DATA_W = 72;
@@ -46,6 +46,7 @@ module tb;
   logic [NUM_W-1:0] resume_op = '0;
   logic pop = 1'b0;
 
+  logic stop_hit;
   logic stop_fs;
   logic overflow;
   logic [4:0] fifo_count;
@@ -83,6 +84,7 @@ module tb;
       .resume_set     (resume_set),
       .resume_op      (resume_op),
       .pop            (pop),
+      .stop_hit       (stop_hit),
       .stop_fs        (stop_fs),
       .overflow       (overflow),
       .fifo_count     (fifo_count),
@@ -124,6 +126,8 @@ module tb;
   int                  pushes = 0;
   int                  drops = 0;
   int                  stops = 0;
+  int                  hits = 0;
+  int                  rerun_hits = 0;
   int                  multi_pushes = 0;
 
   function automatic logic [42:0] position(logic [NUM_W-1:0] num, int port);
@@ -143,8 +147,45 @@ module tb;
     ref_stored       = '0;
   endtask
 
+  // records of the coming edge, judged with the state before it
+  function automatic void ref_judge(output logic any_at_skip, output int first_drop,
+                                    output logic [PORTS-1:0] store_ports);
+    int free_slots;
+    free_slots  = DEPTH - ref_queue.size();
+    any_at_skip = 1'b0;
+    first_drop  = -1;
+    store_ports = '0;
+    for (int port = 0; port < PORTS; port++) begin
+      if (fail_ports_ks[port] && position(tag_num_ks, port) >= ref_skip) begin
+        any_at_skip = 1'b1;
+        if (!ref_pass_block && !ref_run_block && free_slots > 0) begin
+          store_ports[port] = 1'b1;
+          free_slots--;
+        end else if (first_drop < 0) begin
+          first_drop = port;
+        end
+      end
+    end
+  endfunction
+
+  function automatic logic ref_stop_rule(logic any_at_skip, int first_drop);
+    case (run_mode)
+      MODE_STOP:  return any_at_skip;
+      MODE_RERUN: return first_drop >= 0;
+      default:    return 1'b0;
+    endcase
+  endfunction
+
+  // stop decision that stop_hit must show before the edge
+  function automatic logic ref_stop_hit();
+    logic             any_at_skip;
+    int               first_drop;
+    logic [PORTS-1:0] store_ports;
+    ref_judge(any_at_skip, first_drop, store_ports);
+    return ref_stop_rule(any_at_skip, first_drop) && !ref_stopped && !pass_start && !run_start;
+  endfunction
+
   task automatic ref_edge();
-    int      free_slots;
     int      size_before;
     int      first_drop;
     logic    any_at_skip;
@@ -152,31 +193,21 @@ module tb;
     record_t rec;
 
     size_before = ref_queue.size();
-    free_slots  = DEPTH - size_before;
-    first_drop  = -1;
-    any_at_skip = 1'b0;
-    ref_stored  = '0;
+    ref_judge(any_at_skip, first_drop, ref_stored);
 
     // records in port order
     for (int port = 0; port < PORTS; port++) begin
-      if (fail_ports_ks[port] && position(tag_num_ks, port) >= ref_skip) begin
-        any_at_skip = 1'b1;
-        if (!ref_pass_block && !ref_run_block && free_slots > 0) begin
-          rec.port  = port[2:0];
-          rec.addr  = tag_addr_ks;
-          rec.bits  = fail_bits_ks[port*DATA_W+:DATA_W];
-          rec.entry = tag_entry_ks;
-          rec.index = tag_index_ks;
-          rec.loop0 = tag_loop0_ks;
-          rec.loop1 = tag_loop1_ks;
-          rec.num   = tag_num_ks;
-          ref_queue.push_back(rec);
-          ref_stored[port] = 1'b1;
-          free_slots--;
-          pushes++;
-        end else if (first_drop < 0) begin
-          first_drop = port;
-        end
+      if (ref_stored[port]) begin
+        rec.port  = port[2:0];
+        rec.addr  = tag_addr_ks;
+        rec.bits  = fail_bits_ks[port*DATA_W+:DATA_W];
+        rec.entry = tag_entry_ks;
+        rec.index = tag_index_ks;
+        rec.loop0 = tag_loop0_ks;
+        rec.loop1 = tag_loop1_ks;
+        rec.num   = tag_num_ks;
+        ref_queue.push_back(rec);
+        pushes++;
       end
     end
     if ($countones(ref_stored) > 1) multi_pushes++;
@@ -185,11 +216,7 @@ module tb;
     if (pop && size_before > 0) void'(ref_queue.pop_front());
 
     // stop rule of the mode
-    case (run_mode)
-      MODE_STOP:  stop_event = any_at_skip;
-      MODE_RERUN: stop_event = (first_drop >= 0);
-      default:    stop_event = 1'b0;
-    endcase
+    stop_event  = ref_stop_rule(any_at_skip, first_drop);
     ref_stop_fs = stop_event && !ref_stopped && !pass_start && !run_start;
     if (ref_stop_fs) stops++;
     if (stop_event) ref_stopped = 1'b1;
@@ -262,8 +289,15 @@ module tb;
     expect_equal("head_num", head_num, head.num);
   endtask
 
-  // one clock: inputs are set, the edge acts, outputs are checked
+  // one clock: inputs are set, stop_hit is checked, the edge acts, outputs
+  // are checked
   task automatic step();
+    logic want_hit;
+    #2;
+    want_hit = ref_stop_hit();
+    expect_equal("stop_hit", stop_hit, want_hit);
+    if (want_hit) hits++;
+    if (want_hit && (run_mode == MODE_RERUN)) rerun_hits++;
     @(posedge clk);
     ref_edge();
     #1;
@@ -420,6 +454,45 @@ module tb;
     drain();
   endtask
 
+  // stop_hit is shown before the edge that logs the stopping record
+  task automatic directed_stop_hit(logic [1:0] mode);
+    new_run(mode);
+    drain();
+    if (mode == MODE_RERUN) fill_to(DEPTH);
+    put_records(8'h24, op_num);
+    #2;
+    expect_equal("stop hit: first", stop_hit, mode != MODE_NORMAL);
+    step();
+    expect_equal("stop hit: pulse after", stop_fs, mode != MODE_NORMAL);
+    op_num++;
+
+    // a second stopping record in the same pass
+    put_records(8'h01, op_num);
+    #2;
+    expect_equal("stop hit: once per pass", stop_hit, 1'b0);
+    step();
+    op_num++;
+
+    // records at a pass_start edge belong to the ending pass
+    put_records(8'h01, op_num);
+    pass_start = 1'b1;
+    #2;
+    expect_equal("stop hit: pass edge", stop_hit, 1'b0);
+    step();
+    op_num = '0;
+
+    // the new pass stops again
+    if (mode == MODE_RERUN) begin
+      drain();
+      fill_to(DEPTH);
+    end
+    put_records(8'h80, op_num);
+    #2;
+    expect_equal("stop hit: next pass", stop_hit, mode != MODE_NORMAL);
+    step();
+    drain();
+  endtask
+
   task automatic directed_pop_empty_with_push();
     new_run(MODE_NORMAL);
     drain();
@@ -504,12 +577,15 @@ module tb;
     directed_skip();
     directed_skip_port();
     directed_pop_empty_with_push();
+    for (int mode = 0; mode < 3; mode++) directed_stop_hit(mode[1:0]);
 
     repeat (8) random_traffic(RANDOM_CYCLES / 8);
 
     $display("fail FIFO: %0d checks, %0d pushes, %0d multi-record edges, %0d drops, %0d stops",
              checks, pushes, multi_pushes, drops, stops);
-    if (errors == 0 && multi_pushes > 0 && drops > 0 && stops > 0) begin
+    $display("fail FIFO: %0d stop decisions, %0d of them in rerun-and-skip", hits, rerun_hits);
+    if (errors == 0 && multi_pushes > 0 && drops > 0 && stops > 0 && hits > 0 &&
+        rerun_hits > 0) begin
       $display("TEST PASSED");
     end else begin
       $error("TEST FAILED: %0d mismatches", errors);

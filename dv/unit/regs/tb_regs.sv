@@ -137,7 +137,12 @@ module tb_regs;
       .bus_wdata(bus_wdata),
       .bus_strb (bus_strb),
       .bus_rdata(bus_rdata),
-      .bus_err  (bus_err)
+      .bus_err  (bus_err),
+      .tdr_req  (1'b0),
+      .tdr_write(1'b0),
+      .tdr_addr (10'd0),
+      .tdr_wdata(32'd0),
+      .tdr_grant()
   );
 
   ast_apb_regs #(
@@ -215,7 +220,8 @@ module tb_regs;
       .prdata   (prdata),
       .pready   (pready),
       .pslverr  (pslverr),
-      .bus_valid(bus_valid)
+      .bus_valid(bus_valid),
+      .tdr_grant(1'b0)
   );
 
   // ==========================================================================

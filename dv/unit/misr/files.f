@@ -1,0 +1,3 @@
++incdir+rtl
+rtl/ast_misr.v
+dv/unit/misr/tb_misr.sv
