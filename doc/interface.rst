@@ -871,8 +871,10 @@ counts failing reads per data bit (IO_COUNT, 16-bit saturating). FAIL_TOTAL
 and FAIL_ROWS saturate at 2^32-1. In stop-on-fail and rerun-and-skip modes
 only stored records are counted, so a rerun never counts a failing read
 twice. In normal mode every failing read is counted, including those after
-OVERFLOW. Counters update at stage F. An accepted start does not clear the
-counters. COUNT_CLEAR does, and takes effect at its write edge. IO_SELECT
+OVERFLOW. Counters update at the edge after a record's stage F edge, because
+they take the FIFO's registered stored flags. An accepted start does not clear
+the counters. COUNT_CLEAR does, takes effect at its write edge, and also drops
+a record that would be counted at that edge. IO_SELECT
 written while busy is refused.
 
 The MISR is 72 bits. Its forward step with input word ``d`` is
