@@ -1,0 +1,629 @@
+#!/usr/bin/env python3
+# ============================================================================
+# mutants.py : draws, applies and runs one-line RTL mutants
+# ============================================================================
+"""Mutation runs of the RTL against the tests of the Makefile.
+
+draw   picks lines with shuf and writes the mutant table, adding rows only
+run    applies every mutant to a copy of rtl/ and runs its test
+check  runs the rows of the units given with --units and fails on a survivor
+
+A line is control logic when it holds a condition, a comparison or a logical
+operator, or when it assigns a state, counter, pointer or flag register (the
+name holds state, count, cnt, ptr, valid, req, ack, busy, done or grant, or
+starts with st_ or ends in _q or _en). Every other line that an operator
+applies to is datapath, except reset values of datapath registers, which no
+logic relies on. Lines that test the reset itself are not drawn.
+"""
+
+import argparse
+import concurrent.futures
+import hashlib
+import os
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+RTL_LIST = "rtl/ast_mbist.f"
+TABLE = ROOT / "dv" / "mutants" / "table.rst"
+RESULTS = ROOT / "dv" / "mutants" / "results.rst"
+BUILD = ROOT / "build" / "mutants"
+RANDOM_SEED = b"ast_mutants_1"
+MAX_JOBS = 6
+
+# Files and folders the test recipes read besides rtl/
+LINKED = ["Makefile", "tools", "dv", "scripts", "sw"]
+
+# ----------------------------------------------------------------------------
+# Test of each unit
+# ----------------------------------------------------------------------------
+UNIT_TEST = {
+    "access": "unit.regs",
+    "apb_regs": "unit.regs",
+    "order_file": "unit.regs",
+    "prog_check": "unit.prog_check",
+    "element_rom": "unit.prog_check",
+    "tdr": "unit.tdr",
+    "tdr_link": "unit.tdr",
+    "sync": "unit.tdr",
+    "reset_sync": "unit.tdr",
+    "addr_gen": "unit.addr_gen",
+    "data_fn": "unit.data_fn",
+    "rnd_fn": "unit.data_fn",
+    "data_gen": "unit.data_fn",
+    "collar": "unit.collar",
+    "fifo_store": "unit.fail_fifo",
+    "fail_fifo": "unit.fail_fifo",
+    "fail_count": "unit.fail_count",
+    "misr": "unit.misr",
+    "tr_window": "unit.transparent",
+    "transparent": "unit.transparent",
+    "sequencer": "case.a4_marchc_saf",
+    "lookahead": "top.cycles_0_1",
+    "compare": "case.a4_marchc_saf",
+    "mbist": "top.por_1",
+}
+
+# Units without a unit test take a top-level test by the first keyword found
+TOP_UNITS = {"sequencer", "lookahead", "compare", "mbist"}
+KEYWORD_TEST = [
+    (r"pause", "top.pause_1"),
+    (r"abort", "top.abort_mid"),
+    (r"timeout", "top.pass_timeout"),
+    (r"rerun", "case.a4_marchc_rerun"),
+    (r"(^|[^a-z])skip", "case.a4_marchc_rerun"),
+    (r"(^|[^a-z])stop", "case.a4_marchc_stop"),
+    (r"(^|[^a-z])halt", "case.a4_marchc_stop"),
+    (r"grant", "top.stale_ack"),
+    (r"(^|[^a-z])hold", "top.stale_ack"),
+    (r"(^|[^a-z])func_", "top.func_mid"),
+    (r"(^|[^a-z])por_", "top.por_1"),
+    (r"(^|[^a-z])tr_", "top.tr_saf"),
+    (r"transparent", "top.tr_saf"),
+]
+
+# ----------------------------------------------------------------------------
+# Line classes
+# ----------------------------------------------------------------------------
+SKIP_LINE = re.compile(
+    r"^\s*($|//|`|module\b|endmodule|input\b|output\b|inout\b|localparam\b|parameter\b|"
+    r"integer\b|genvar\b|function\b|endfunction|for\s*\(|end\b|begin\b|default\b|"
+    r"case[xz]?\s*\(|endcase|always\b|generate\b|endgenerate|initial\b|\.\w+\s*\()"
+)
+DECL_ONLY = re.compile(r"^\s*(reg|wire)\b[^=]*;\s*(//.*)?$")
+ASSIGN = re.compile(
+    r"^(\s*(?:assign\s+|(?:wire|reg)\s+(?:signed\s+)?(?:\[[^\]]*\]\s*)?)?"
+    r"[A-Za-z_]\w*(?:\s*\[[^\]]*\])*\s*(?:<=|=)(?!=)\s*)(.*)$"
+)
+CASE_LABEL = re.compile(r"^\s*[\w']+(?:\s*,\s*[\w']+)*\s*:\s*(?!=)")
+COND_START = re.compile(r"^(\s*(?:end\s+)?(?:else\s+)?if\s*)\(")
+CONTROL_NAME = re.compile(
+    r"(state|count|cnt|ptr|valid|req|ack|busy|done|grant|^st_|_q$|_en$)"
+)
+COMPARE = re.compile(r"==|!=|&&|\|\||(?<![<=!])<(?![<=])|(?<![->])>(?![>=])|>=|\?|(?<![!=])!(?!=)")
+
+
+def split_line(text):
+    """Return (head, expression) where only the expression may be mutated."""
+    match = COND_START.match(text)
+    if match:
+        return "", text
+    match = CASE_LABEL.match(text)
+    if match:
+        head, rest = split_line(text[match.end():])
+        return match.group(0) + head, rest
+    match = ASSIGN.match(text)
+    if match:
+        return match.group(1), match.group(2)
+    return "", text
+
+
+def target_name(text):
+    match = re.match(r"^\s*(?:assign\s+|(?:wire|reg)\s+(?:signed\s+)?(?:\[[^\]]*\]\s*)?)?([A-Za-z_]\w*)", text)
+    return match.group(1) if match else ""
+
+
+def in_reset_branch(lines, index):
+    for back in range(index - 1, max(-1, index - 60), -1):
+        previous = lines[back]
+        if re.search(r"if\s*\(\s*!\s*\w*rst\w*_n\s*\)", previous):
+            return True
+        if re.search(r"\belse\b|\balways\b|\bend\b\s*$", previous):
+            return False
+    return False
+
+
+def is_control(text):
+    head, expression = split_line(text)
+    if COND_START.match(text) or COMPARE.search(expression):
+        return True
+    name = target_name(text) if head else ""
+    return bool(name and CONTROL_NAME.search(name))
+
+
+# ----------------------------------------------------------------------------
+# Operators
+# ----------------------------------------------------------------------------
+def matching_paren(text, start):
+    depth = 0
+    for position in range(start, len(text)):
+        if text[position] == "(":
+            depth += 1
+        elif text[position] == ")":
+            depth -= 1
+            if depth == 0:
+                return position
+    return -1
+
+
+def op_cond_invert(text, reset):
+    match = COND_START.match(text)
+    if not match or re.search(r"rst\w*_n", text):
+        return None
+    open_at = match.end() - 1
+    close_at = matching_paren(text, open_at)
+    if close_at < 0:
+        return None
+    inner = text[open_at + 1:close_at]
+    return text[:open_at + 1] + "!(" + inner + ")" + text[close_at:]
+
+
+def substitute(pattern, replace):
+    def operator(text, reset):
+        head, expression = split_line(text)
+        match = re.search(pattern, expression)
+        if not match:
+            return None
+        value = replace(match) if callable(replace) else replace
+        return head + expression[:match.start()] + value + expression[match.end():]
+    return operator
+
+
+def flip_constant(match):
+    width, base, digits = match.group(1), match.group(2).lower(), match.group(3)
+    digits = digits.replace("_", "")
+    value = int(digits, {"b": 2, "d": 10, "h": 16}[base]) ^ 1
+    text = {"b": format(value, "b"), "d": str(value), "h": format(value, "x")}[base]
+    return f"{width}'{base}{text}"
+
+
+def op_reset_flip(text, reset):
+    if not reset:
+        return None
+    return substitute(r"(\d+)'([bdhBDH])([0-9a-fA-F_]+)", flip_constant)(text, reset)
+
+
+def op_const_flip(text, reset):
+    if reset:
+        return None
+    return substitute(r"(\d+)'([bdhBDH])([0-9a-fA-F_]+)", flip_constant)(text, reset)
+
+
+def swap(first, second):
+    def replace(match):
+        return second if match.group(0) == first else first
+    return replace
+
+
+OPERATORS = [
+    ("cond_invert", op_cond_invert),
+    ("eq_ne", substitute(r"==|!=", swap("==", "!="))),
+    ("rel_bound", substitute(r"(?<![<=!])<(?![<=])|>=|(?<![->])>(?![>=])",
+                             lambda m: {"<": "<=", ">=": ">", ">": ">="}[m.group(0)])),
+    ("and_or", substitute(r"&&|\|\|", swap("&&", "||"))),
+    ("not_drop", substitute(r"(?<![!=])!(?=[\w(])", "")),
+    ("reset_flip", op_reset_flip),
+    ("const_flip", op_const_flip),
+    ("plus_minus", substitute(r" \+ | - ", swap(" + ", " - "))),
+    ("bit_and_or", substitute(r" & | \| ", swap(" & ", " | "))),
+    ("xor_or", substitute(r" \^ ", " | ")),
+    ("shift_dir", substitute(r"<<|>>", swap("<<", ">>"))),
+]
+CONTROL_OPERATORS = ["cond_invert", "eq_ne", "rel_bound", "and_or", "not_drop", "reset_flip", "const_flip"]
+DATA_OPERATORS = ["plus_minus", "bit_and_or", "xor_or", "shift_dir", "const_flip", "reset_flip", "not_drop"]
+
+
+def applicable(text, reset, names):
+    table = dict(OPERATORS)
+    found = []
+    for name in names:
+        mutated = table[name](text, reset)
+        if mutated is not None and mutated != text:
+            found.append((name, mutated))
+    return found
+
+
+# ----------------------------------------------------------------------------
+# Table
+# ----------------------------------------------------------------------------
+COLUMNS = ["Id", "Unit", "File", "Line", "Class", "Operator", "Old text", "New text", "Test"]
+
+
+def rtl_files(root):
+    files = []
+    for entry in (root / RTL_LIST).read_text().split():
+        if entry.startswith("+") or entry.startswith("-"):
+            continue
+        if entry.endswith(".v"):
+            files.append(entry)
+    return files
+
+
+def literal(text):
+    return "``" + text.strip() + "``"
+
+
+def unliteral(text):
+    text = text.strip()
+    if not (text.startswith("``") and text.endswith("``")):
+        raise ValueError(f"not a literal: {text}")
+    return text[2:-2]
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    rows = []
+    current = None
+    for line in TABLE.read_text().splitlines():
+        if line.startswith("   * - "):
+            current = [line[7:]]
+            rows.append(current)
+        elif line.startswith("     - ") and current is not None:
+            current.append(line[7:])
+    rows = rows[1:]
+    parsed = []
+    for cells in rows:
+        if len(cells) != len(COLUMNS):
+            raise ValueError(f"table row with {len(cells)} cells: {cells}")
+        row = dict(zip(COLUMNS, cells))
+        row["Old text"] = unliteral(row["Old text"])
+        row["New text"] = unliteral(row["New text"])
+        row["Line"] = int(row["Line"])
+        parsed.append(row)
+    return parsed
+
+
+def write_table(rows):
+    out = [
+        ".. " + "=" * 75,
+        ".. table.rst : deliberate RTL faults for the mutation runs",
+        ".. " + "=" * 75,
+        "",
+        "##############",
+        "Mutant table",
+        "##############",
+        "",
+        ".. sectnum::",
+        "",
+        "Mutants",
+        "=======",
+        "",
+        "Every row is a deliberate one-line fault in the RTL, applied only to a copy",
+        "of ``rtl/`` under ``build/mutants/`` and never to the product. The table is",
+        "generated by ``scripts/mutants.py draw``, which draws the lines with",
+        "``shuf`` and a fixed random source. A later draw only adds rows, and a row",
+        "is removed only when its mutant does not build or its line is gone.",
+        "",
+        "A line is control logic when it holds a condition, a comparison or a",
+        "logical operator, or when it assigns a state, counter, pointer or flag",
+        "register. Every other line is datapath. Half of the rows are drawn from",
+        "each class. The test column names the test that must fail with the",
+        "mutant applied.",
+        "",
+        "The following table lists the mutants.",
+        "",
+        ".. list-table::",
+        "   :header-rows: 1",
+        "",
+    ]
+    out.append("   * - " + COLUMNS[0])
+    for column in COLUMNS[1:]:
+        out.append("     - " + column)
+    for row in rows:
+        cells = [row["Id"], row["Unit"], row["File"], str(row["Line"]), row["Class"],
+                 row["Operator"], literal(row["Old text"]), literal(row["New text"]), row["Test"]]
+        out.append("   * - " + cells[0])
+        for cell in cells[1:]:
+            out.append("     - " + cell)
+    TABLE.parent.mkdir(parents=True, exist_ok=True)
+    TABLE.write_text("\n".join(out) + "\n")
+
+
+def random_source(size=1 << 20):
+    path = BUILD / "shuf_random_source.bin"
+    BUILD.mkdir(parents=True, exist_ok=True)
+    blocks = []
+    counter = 0
+    while sum(len(block) for block in blocks) < size:
+        blocks.append(hashlib.sha256(RANDOM_SEED + counter.to_bytes(8, "big")).digest())
+        counter += 1
+    path.write_bytes(b"".join(blocks)[:size])
+    return path
+
+
+def shuf(items, count, source):
+    result = subprocess.run(["shuf", f"--random-source={source}", "-n", str(count)],
+                            input="\n".join(items) + "\n", capture_output=True, text=True, check=True)
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def unit_of(path):
+    return pathlib.Path(path).stem.removeprefix("ast_")
+
+
+def test_for(unit, text):
+    if unit in TOP_UNITS:
+        lowered = text.lower()
+        for keyword, test in KEYWORD_TEST:
+            if re.search(keyword, lowered):
+                return test
+    return UNIT_TEST[unit]
+
+
+def draw(args):
+    rows = read_table()
+    if len(rows) >= args.count:
+        print(f"table already holds {len(rows)} rows, nothing drawn")
+        return 0
+    used = {(row["File"], row["Old text"]) for row in rows}
+    candidates = {"control": {}, "datapath": {}}
+    for path in rtl_files(ROOT):
+        lines = (ROOT / path).read_text().splitlines()
+        stripped = [line.strip() for line in lines]
+        for index, line in enumerate(lines):
+            code = line.split("//")[0].rstrip()
+            if SKIP_LINE.match(code) or DECL_ONLY.match(code) or not code.strip():
+                continue
+            if stripped.count(line.strip()) != 1 or (path, line.strip()) in used:
+                continue
+            if re.search(r"rst\w*_n", code):
+                continue
+            reset = in_reset_branch(lines, index)
+            kind = "control" if is_control(code) else "datapath"
+            if kind == "datapath" and reset:
+                continue
+            names = CONTROL_OPERATORS if kind == "control" else DATA_OPERATORS
+            options = applicable(code, reset, names)
+            if code != line.rstrip() or not options:
+                continue
+            candidates[kind][f"{path}:{index + 1}"] = (line, options)
+    source = random_source()
+    missing = args.count - len(rows)
+    want = {"control": missing // 2, "datapath": missing - missing // 2}
+    drawn = []
+    for kind in ("control", "datapath"):
+        keys = sorted(candidates[kind])
+        for key in shuf(keys, want[kind], source):
+            drawn.append((kind, key))
+    next_id = len(rows) + 1
+    for number, (kind, key) in enumerate(drawn):
+        path, line_number = key.rsplit(":", 1)
+        line, options = candidates[kind][key]
+        name, mutated = options[number % len(options)]
+        unit = unit_of(path)
+        rows.append({
+            "Id": f"m{next_id:02d}", "Unit": unit, "File": path, "Line": int(line_number),
+            "Class": kind, "Operator": name, "Old text": line.strip(),
+            "New text": mutated.strip(), "Test": test_for(unit, line),
+        })
+        next_id += 1
+    write_table(rows)
+    print(f"{len(drawn)} rows drawn, table holds {len(rows)}")
+    return 0
+
+
+# ----------------------------------------------------------------------------
+# Runs
+# ----------------------------------------------------------------------------
+def make_copy(folder, snapshot):
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir(parents=True)
+    shutil.copytree(snapshot, folder / "rtl")
+    for name in LINKED:
+        os.symlink(os.path.relpath(ROOT / name, folder), folder / name)
+
+
+def locate(lines, row):
+    old = row["Old text"]
+    index = row["Line"] - 1
+    if 0 <= index < len(lines) and lines[index].strip() == old:
+        return index, "at line"
+    matches = [number for number, line in enumerate(lines) if line.strip() == old]
+    if len(matches) == 1:
+        return matches[0], f"moved to line {matches[0] + 1}"
+    return None, "line gone" if not matches else f"line gone ({len(matches)} matches)"
+
+
+BUILD_ERROR = re.compile(r"^\S+:\d+: error:", re.M)
+RUN_FAILURE = re.compile(r"^(ERROR|FATAL):|TEST FAILED|watchdog", re.M)
+
+
+def run_test(folder, test, timeout):
+    result = folder / "build" / "test" / f"{test}.result"
+    log = folder / "build" / "test" / f"{test}.log"
+    for stale in (result, log):
+        if stale.exists():
+            stale.unlink()
+    start = time.monotonic()
+    subprocess.run(["make", "--no-print-directory", "-C", str(folder), f"TEST_TIMEOUT={timeout}",
+                    f"build/test/{test}.result"], capture_output=True, text=True)
+    seconds = time.monotonic() - start
+    line = result.read_text().strip() if result.exists() else "FAIL: no result file"
+    text = log.read_text(errors="replace") if log.exists() else ""
+    return line, text, seconds
+
+
+def classify(line, text):
+    if line.startswith("PASS"):
+        return "survived", "test passed"
+    if "time-out" in line:
+        return "no-kill", line.split(": ", 1)[-1]
+    if BUILD_ERROR.search(text) and not RUN_FAILURE.search(text):
+        first = BUILD_ERROR.search(text)
+        detail = text[first.start():].splitlines()[0]
+        return "no-kill", "build error: " + detail
+    if "watchdog" in text:
+        return "killed", "cycle watchdog"
+    failure = RUN_FAILURE.search(text)
+    if failure:
+        detail = text[failure.start():].splitlines()[0]
+        return "killed", detail[:100]
+    return "killed", line.split(": ", 1)[-1]
+
+
+def snapshot_rtl():
+    snapshot = BUILD / "snapshot" / "rtl"
+    if snapshot.parent.exists():
+        shutil.rmtree(snapshot.parent)
+    shutil.copytree(ROOT / "rtl", snapshot)
+    return snapshot
+
+
+def run_rows(rows, jobs, timeout):
+    snapshot = snapshot_rtl()
+    tests = sorted({row["Test"] for row in rows})
+    baseline = {}
+
+    def base(test):
+        folder = BUILD / "base" / test
+        make_copy(folder, snapshot)
+        line, text, seconds = run_test(folder, test, timeout)
+        return test, line, seconds
+
+    def mutant(row):
+        folder = BUILD / row["Id"]
+        make_copy(folder, snapshot)
+        path = folder / row["File"]
+        lines = path.read_text().splitlines(keepends=True)
+        index, where = locate([line.rstrip("\n") for line in lines], row)
+        if index is None:
+            return row["Id"], "line gone", where, 0.0
+        if not baseline[row["Test"]][0].startswith("PASS"):
+            return row["Id"], "not run", "test fails without the mutant: " + baseline[row["Test"]][0], 0.0
+        indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+        lines[index] = indent + row["New text"] + "\n"
+        path.write_text("".join(lines))
+        line, text, seconds = run_test(folder, row["Test"], timeout)
+        outcome, detail = classify(line, text)
+        if where != "at line":
+            detail = f"{detail} ({where})"
+        return row["Id"], outcome, detail, seconds
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for test, line, seconds in pool.map(base, tests):
+            baseline[test] = (line, seconds)
+            print(f"baseline {test}: {line} ({seconds:.0f} s)", flush=True)
+        results = {}
+        for identifier, outcome, detail, seconds in pool.map(mutant, rows):
+            results[identifier] = (outcome, detail, seconds)
+            print(f"{identifier}: {outcome}, {detail} ({seconds:.0f} s)", flush=True)
+    return baseline, results
+
+
+def write_results(rows, baseline, results):
+    counts = {}
+    for outcome, _, _ in results.values():
+        counts[outcome] = counts.get(outcome, 0) + 1
+    out = [
+        ".. " + "=" * 75,
+        ".. results.rst : outcome of the mutation runs",
+        ".. " + "=" * 75,
+        "",
+        "###################",
+        "Mutant run results",
+        "###################",
+        "",
+        ".. sectnum::",
+        "",
+        "Results",
+        "=======",
+        "",
+        "This file is written by ``scripts/mutants.py run`` from the mutant table.",
+        "A mutant is killed when its test fails by an assertion, a check or the",
+        "cycle watchdog of the testbench. A build error or a wall-clock time-out is",
+        "no kill. A mutant whose test already fails on the unchanged RTL is not run.",
+        "",
+        "The following table counts the outcomes.",
+        "",
+        "=============  =====",
+        "Outcome        Rows",
+        "=============  =====",
+    ]
+    for outcome in ("killed", "survived", "no-kill", "not run", "line gone"):
+        out.append(f"{outcome:<13}  {counts.get(outcome, 0):>5}")
+    out += ["=============  =====", "", "The following table gives each mutant's outcome.", "",
+            ".. list-table::", "   :header-rows: 1", "",
+            "   * - Id", "     - Test", "     - Outcome", "     - Detail", "     - Seconds"]
+    for row in rows:
+        outcome, detail, seconds = results[row["Id"]]
+        detail = detail.replace("`", "'").replace("*", "\\*")
+        out += [f"   * - {row['Id']}", f"     - {row['Test']}", f"     - {outcome}",
+                f"     - {detail}", f"     - {seconds:.0f}"]
+    out += ["", "Tests without mutants", "=====================", "",
+            "The following table gives each test's result on the unchanged RTL.", "",
+            ".. list-table::", "   :header-rows: 1", "",
+            "   * - Test", "     - Result", "     - Seconds"]
+    for test, (line, seconds) in sorted(baseline.items()):
+        out += [f"   * - {test}", f"     - {line.replace('*', chr(92) + '*')}", f"     - {seconds:.0f}"]
+    RESULTS.write_text("\n".join(out) + "\n")
+
+
+def run(args):
+    rows = read_table()
+    if not rows:
+        print("FAIL mutants: the table is empty or missing")
+        return 1
+    if args.ids:
+        rows = [row for row in rows if row["Id"] in args.ids.split(",")]
+    baseline, results = run_rows(rows, min(args.jobs, MAX_JOBS), args.timeout)
+    if not args.ids:
+        write_results(rows, baseline, results)
+    survived = [identifier for identifier, value in results.items() if value[0] == "survived"]
+    killed = sum(1 for value in results.values() if value[0] == "killed")
+    print(f"{len(rows)} mutants: {killed} killed, {len(survived)} survived, "
+          f"{len(rows) - killed - len(survived)} neither")
+    return 0
+
+
+def check(args):
+    units = set(args.units.split())
+    rows = [row for row in read_table() if row["Unit"] in units]
+    if not units or not rows:
+        print("FAIL mutants-ci: no unit marked as in CI, or no row of those units")
+        return 1
+    baseline, results = run_rows(rows, min(args.jobs, MAX_JOBS), args.timeout)
+    failed = 0
+    for row in rows:
+        outcome, detail, _ = results[row["Id"]]
+        status = "PASS" if outcome == "killed" else "FAIL"
+        failed += status == "FAIL"
+        print(f"{status} mutant {row['Id']} {row['Unit']} {row['Test']}: {outcome}, {detail}")
+    print(f"{len(rows) - failed} killed, {failed} not killed")
+    return 1 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    commands = parser.add_subparsers(dest="command", required=True)
+    command = commands.add_parser("draw")
+    command.add_argument("--count", type=int, default=30)
+    for name in ("run", "check"):
+        command = commands.add_parser(name)
+        command.add_argument("--jobs", type=int, default=MAX_JOBS)
+        command.add_argument("--timeout", type=int, default=300)
+        if name == "run":
+            command.add_argument("--ids", default="")
+        else:
+            command.add_argument("--units", default="")
+    args = parser.parse_args()
+    return {"draw": draw, "run": run, "check": check}[args.command](args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
