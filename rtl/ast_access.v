@@ -3,6 +3,8 @@
 // ============================================================================
 
 module ast_access (
+    clk,
+    rst_n,
     psel,
     penable,
     pwrite,
@@ -22,9 +24,9 @@ module ast_access (
     bus_rdata,
     bus_err,
     tdr_req,
-    tdr_write,
-    tdr_addr,
-    tdr_wdata,
+    tdr_write_next,
+    tdr_addr_next,
+    tdr_wdata_next,
     tdr_grant
 );
 
@@ -32,6 +34,8 @@ module ast_access (
 
   localparam integer WORD_LSB = 2;
 
+  input wire clk;
+  input wire rst_n;
   input wire psel;
   input wire penable;
   input wire pwrite;
@@ -54,9 +58,9 @@ module ast_access (
   input wire [AST_REG_W-1:0] bus_rdata;
   input wire bus_err;
   input wire tdr_req;
-  input wire tdr_write;
-  input wire [AST_PADDR_W-1:WORD_LSB] tdr_addr;
-  input wire [AST_REG_W-1:0] tdr_wdata;
+  input wire tdr_write_next;
+  input wire [AST_PADDR_W-1:WORD_LSB] tdr_addr_next;
+  input wire [AST_REG_W-1:0] tdr_wdata_next;
   output wire tdr_grant;
 
   // ==========================================================================
@@ -71,17 +75,54 @@ module ast_access (
   assign pslverr = apb_access & bus_err;
 
   // ==========================================================================
+  // Register bus fields
+  // ==========================================================================
+  // The bus fields are one set of flops, so the register decode starts from
+  // them and only the access strobe comes from the pins. They take the APB
+  // pins in a setup phase and in a waited access phase, and the TDR command
+  // otherwise, which the TDR side gives as the value it holds after this
+  // edge. The capture also runs through reset, so an access phase that waited
+  // in reset completes in the first cycle after it.
+  wire apb_load = psel & ~apb_access;
+
+  reg apb_next_q;
+  reg write_q;
+  reg [AST_PADDR_W-1:WORD_LSB] addr_q;
+  reg [AST_REG_W-1:0] wdata_q;
+  reg [AST_STRB_W-1:0] strb_q;
+
+  always @(posedge clk) begin
+    if (apb_load) begin
+      write_q <= pwrite;
+      addr_q  <= paddr[AST_PADDR_W-1:WORD_LSB];
+      wdata_q <= pwdata;
+      strb_q  <= pstrb;
+    end else begin
+      write_q <= tdr_write_next;
+      addr_q  <= tdr_addr_next;
+      wdata_q <= tdr_wdata_next;
+      strb_q  <= {AST_STRB_W{1'b1}};
+    end
+  end
+
+  // an access phase follows a setup phase and every waited access phase
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) apb_next_q <= 1'b0;
+    else apb_next_q <= apb_load;
+  end
+
+  // ==========================================================================
   // Register bus source
   // ==========================================================================
   // The APB access owns the bus whenever it is present. A TDR access that
   // meets it waits one cycle, and it cannot wait longer because an APB access
   // phase always follows a setup cycle.
-  assign tdr_grant = tdr_req & ~apb_access & rst_done;
+  assign tdr_grant = tdr_req & ~apb_next_q & ~apb_access & rst_done;
 
   assign bus_valid = apb_access | tdr_grant;
-  assign bus_write = apb_access ? pwrite : tdr_write;
-  assign bus_addr = apb_access ? paddr[AST_PADDR_W-1:WORD_LSB] : tdr_addr;
-  assign bus_wdata = apb_access ? pwdata : tdr_wdata;
-  assign bus_strb = apb_access ? pstrb : {AST_STRB_W{1'b1}};
+  assign bus_write = write_q;
+  assign bus_addr = addr_q;
+  assign bus_wdata = wdata_q;
+  assign bus_strb = strb_q;
 
 endmodule

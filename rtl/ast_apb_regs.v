@@ -324,13 +324,17 @@ module ast_apb_regs #(
   // ==========================================================================
   // Write qualification
   // ==========================================================================
+  // The bus fields come from flops and bus_valid arrives late, so every
+  // next-state value is computed as if the access takes place and bus_valid
+  // only selects it at the register inputs.
   wire write_access = bus_valid & bus_write;
   wire config_refused = sel_config & st_busy;
 
   assign bus_err = bus_valid & (~sel_mapped | (bus_write & (sel_read_only | config_refused)));
 
-  wire config_write = write_access & ~st_busy;
-  wire ctrl_write = write_access & sel_ctrl & bus_strb[0];
+  wire config_write = bus_write & ~st_busy;
+  wire ctrl_write_field = bus_write & sel_ctrl & bus_strb[0];
+  wire ctrl_write = bus_valid & ctrl_write_field;
 
   // ==========================================================================
   // Transparent slice
@@ -445,7 +449,7 @@ module ast_apb_regs #(
       io_select_q <= {AST_REG_W{1'b0}};
       tr_ctrl_q   <= {AST_REG_W{1'b0}};
       tr_base_q   <= {AST_REG_W{1'b0}};
-    end else begin
+    end else if (bus_valid) begin
       port_en_q <= port_en_next;
       timeout_q <= timeout_next;
       pause0_q  <= pause0_next;
@@ -459,22 +463,63 @@ module ast_apb_regs #(
       io_select_q <= io_select_next;
       tr_ctrl_q   <= tr_ctrl_next;
       tr_base_q   <= tr_base_next;
+    end else if (tr_advance) begin
+      tr_base_q <= tr_base_advanced;
     end
   end
 
   // order file
-  wire [FILE_W-1:0] order_next;
+  // verilator lint_off UNUSEDSIGNAL
+  wire [FILE_W-1:0] order_file_next;
+  // verilator lint_on UNUSEDSIGNAL
 
   ast_order_file u_order_file (
       .clk         (clk),
       .rst_n       (rst_n),
-      .wr_en       (config_write & sel_order),
+      .wr_en       (bus_valid & config_write & sel_order),
       .wr_index    (bus_addr[ORDER_SEL_LSB-1:WORD_LSB]),
       .wr_data     (bus_wdata),
       .wr_strb     (bus_strb),
       .entries     (cfg_order),
-      .entries_next(order_next)
+      .entries_next(order_file_next)
   );
+
+  // Order file after the access, rebuilt here without bus_valid. The field
+  // masks must match those of the order file.
+  localparam [AST_ENTRY_BITS-1:0] ENTRY_KIND_BITS = 32'hC000_0000;
+  localparam [AST_ENTRY_BITS-1:0] ENTRY_ELEMENT_BITS = 32'h0000_777F;
+  localparam [AST_ENTRY_BITS-1:0] ENTRY_LOOP_BITS = 32'h0000_00F1;
+  localparam [AST_ENTRY_BITS-1:0] ENTRY_PAUSE_BITS = 32'h0000_0001;
+
+  function [AST_ENTRY_BITS-1:0] entry_mask;
+    input [1:0] kind;
+    begin
+      case (kind)
+        AST_KIND_ELEMENT: entry_mask = ENTRY_KIND_BITS | ENTRY_ELEMENT_BITS;
+        AST_KIND_LOOP:    entry_mask = ENTRY_KIND_BITS | ENTRY_LOOP_BITS;
+        AST_KIND_PAUSE:   entry_mask = ENTRY_KIND_BITS | ENTRY_PAUSE_BITS;
+        default:          entry_mask = ENTRY_KIND_BITS;
+      endcase
+    end
+  endfunction
+
+  wire [AST_ENTRY_W-1:0] order_index = bus_addr[ORDER_SEL_LSB-1:WORD_LSB];
+  wire [AST_ENTRY_BITS-1:0] order_merged_raw = merge_bytes(
+      cfg_order[order_index*AST_ENTRY_BITS+:AST_ENTRY_BITS], bus_wdata, bus_strb
+  );
+  wire [AST_ENTRY_BITS-1:0] order_merged =
+      order_merged_raw & entry_mask(order_merged_raw[AST_ENT_KIND_LSB+:2]);
+
+  reg [FILE_W-1:0] order_next;
+  integer entry;
+
+  always @(*) begin
+    order_next = cfg_order;
+    for (entry = 0; entry < AST_ORDER_DEPTH; entry = entry + 1) begin
+      if (config_write && sel_order && order_index == entry[AST_ENTRY_W-1:0])
+        order_next[entry*AST_ENTRY_BITS+:AST_ENTRY_BITS] = order_merged;
+    end
+  end
 
   assign cfg_port_en       = port_en_q[AST_MAX_PORTS-1:0];
   assign cfg_grant_timeout = timeout_q;
@@ -490,8 +535,9 @@ module ast_apb_regs #(
   // ==========================================================================
   // Program check
   // ==========================================================================
-  // The check runs on the values after this cycle's write and is registered,
-  // so a start one cycle after a configuration write sees the new program.
+  // The check runs on the values after this cycle's access and is
+  // registered, so a start one cycle after a configuration write sees the new
+  // program. Without an access the configuration and its check are unchanged.
   wire [AST_ERR_W-1:0] check_err_base;
   wire [AST_ERR_W-1:0] check_err_base_tr;
   wire check_rerun_ok;
@@ -544,7 +590,7 @@ module ast_apb_regs #(
       transp_ok_q <= POR_TRANSP_OK;
       err_base_tr_q <= POR_ERR_BASE_TR;
       tr_size_ok_q <= POR_TR_SIZE_OK;
-    end else begin
+    end else if (bus_valid) begin
       err_base_q <= check_err_base;
       rerun_ok_q <= check_rerun_ok;
       transp_ok_q <= check_transp_ok;
@@ -561,9 +607,12 @@ module ast_apb_regs #(
   reg por_sample_q;
 
   // MODE and TRANSPARENT keep their values while busy
-  wire ctrl_fields_write = ctrl_write & ~st_busy;
-  wire [1:0] mode_next = ctrl_fields_write ? bus_wdata[CTRL_MODE_LSB+:2] : mode_q;
-  wire transp_next = ctrl_fields_write ? bus_wdata[CTRL_TRANSP_BIT] : transp_q;
+  wire ctrl_fields_field = ctrl_write_field & ~st_busy;
+  wire ctrl_fields_write = bus_valid & ctrl_fields_field;
+  wire [1:0] mode_written = bus_wdata[CTRL_MODE_LSB+:2];
+  wire transp_written = bus_wdata[CTRL_TRANSP_BIT];
+  wire [1:0] mode_next = ctrl_fields_write ? mode_written : mode_q;
+  wire transp_next = ctrl_fields_write ? transp_written : transp_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -590,16 +639,36 @@ module ast_apb_regs #(
   assign cmd_mode = mode_next;
   assign cmd_transparent = transp_next;
 
-  wire [AST_ERR_W-1:0] err_base_run = transp_next ? err_base_tr_q : err_base_q;
+  // start code for the written and for the kept MODE and TRANSPARENT
+  function [AST_ERR_W-1:0] start_code;
+    input [1:0] mode;
+    input transp;
+    input [AST_ERR_W-1:0] base_march;
+    input [AST_ERR_W-1:0] base_transp;
+    input rerun_ok;
+    input transp_ok;
+    reg [AST_ERR_W-1:0] base;
+    begin
+      base = transp ? base_transp : base_march;
+      if (base != AST_ERR_NONE) start_code = base;
+      else if (mode == MODE_REFUSED || (transp && mode != AST_MODE_NORMAL) ||
+               (mode == AST_MODE_RERUN && !rerun_ok))
+        start_code = AST_ERR_MODE;
+      else if (transp && !transp_ok) start_code = AST_ERR_TRANSP;
+      else start_code = AST_ERR_NONE;
+    end
+  endfunction
+
+  wire transp_ready = transp_ok_q & tr_size_ok_q;
+  wire [AST_ERR_W-1:0] start_code_written = start_code(
+      mode_written, transp_written, err_base_q, err_base_tr_q, rerun_ok_q, transp_ready
+  );
+  wire [AST_ERR_W-1:0] start_code_kept = start_code(
+      mode_q, transp_q, err_base_q, err_base_tr_q, rerun_ok_q, transp_ready
+  );
 
   always @(*) begin
-    if (err_base_run != AST_ERR_NONE) cmd_start_err = err_base_run;
-    else if (mode_next == MODE_REFUSED ||
-             (transp_next && mode_next != AST_MODE_NORMAL) ||
-             (mode_next == AST_MODE_RERUN && !rerun_ok_q))
-      cmd_start_err = AST_ERR_MODE;
-    else if (transp_next && !(transp_ok_q && tr_size_ok_q)) cmd_start_err = AST_ERR_TRANSP;
-    else cmd_start_err = AST_ERR_NONE;
+    cmd_start_err = ctrl_fields_write ? start_code_written : start_code_kept;
   end
 
   // ==========================================================================

@@ -35,6 +35,7 @@ module ast_compare #(
     tag_loop0_ks,
     tag_loop1_ks,
     tag_num_ks,
+    tag_num_cs,
     fail_any_ks
 );
 
@@ -96,6 +97,7 @@ module ast_compare #(
   output reg [AST_LOOP0_W-1:0] tag_loop0_ks;
   output reg [AST_LOOP1_W-1:0] tag_loop1_ks;
   output reg [AST_OPNUM_W-1:0] tag_num_ks;
+  output wire [AST_OPNUM_W-1:0] tag_num_cs;
   output wire fail_any_ks;
 
   // ==========================================================================
@@ -251,5 +253,6 @@ module ast_compare #(
   end
 
   assign fail_any_ks = |fail_ports_ks;
+  assign tag_num_cs  = num_cs;
 
 endmodule

@@ -13,6 +13,7 @@ module ast_fail_fifo (
     tag_loop0_ks,
     tag_loop1_ks,
     tag_num_ks,
+    tag_num_cs,
     run_mode,
     run_start,
     pass_start,
@@ -69,6 +70,7 @@ module ast_fail_fifo (
   input wire [AST_LOOP0_W-1:0] tag_loop0_ks;
   input wire [AST_LOOP1_W-1:0] tag_loop1_ks;
   input wire [AST_OPNUM_W-1:0] tag_num_ks;
+  input wire [AST_OPNUM_W-1:0] tag_num_cs;
 
   input wire [1:0] run_mode;
   input wire run_start;
@@ -107,12 +109,38 @@ module ast_fail_fifo (
   // ==========================================================================
   // Records at or after SKIP
   // ==========================================================================
-  // One 40-bit compare of the op number is shared by all ports, and the port
-  // part of SKIP only matters when the op numbers are equal.
+  // The op number is compared with SKIP a stage early, on the stage C tag,
+  // against each value SKIP can take at that edge, and the result is
+  // registered with the stage K tag. The port part of SKIP only matters when
+  // the op numbers are equal and is taken at stage F.
   wire [AST_OPNUM_W-1:0] skip_num = skip_pos[AST_POS_W-1:AST_PORT_W];
+  wire [AST_OPNUM_W-1:0] resume_num = resume_pos[AST_POS_W-1:AST_PORT_W];
   wire [AST_PORT_W-1:0] skip_port = skip_pos[AST_PORT_W-1:0];
-  wire num_above = tag_num_ks > skip_num;
-  wire num_equal = tag_num_ks == skip_num;
+
+  wire above_skip_cs = tag_num_cs > skip_num;
+  wire equal_skip_cs = tag_num_cs == skip_num;
+  wire above_resume_cs = tag_num_cs > resume_num;
+  wire equal_resume_cs = tag_num_cs == resume_num;
+  wire above_zero_cs = |tag_num_cs;
+
+  reg num_above;
+  reg num_equal;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      num_above <= 1'b0;
+      num_equal <= 1'b1;
+    end else if (run_start || (pass_start && !pass_rerun)) begin
+      num_above <= above_zero_cs;
+      num_equal <= ~above_zero_cs;
+    end else if (pass_start) begin
+      num_above <= above_resume_cs;
+      num_equal <= equal_resume_cs;
+    end else begin
+      num_above <= above_skip_cs;
+      num_equal <= equal_skip_cs;
+    end
+  end
 
   reg [AST_MAX_PORTS-1:0] eligible;
   integer port;

@@ -127,9 +127,15 @@ module ast_mbist #(
   wire [AST_REG_W-1:0] tdr_rsp_rdata;
   wire tdr_rsp_err;
   wire tdr_req;
+  // the register bus takes the command after the edge instead
+  // verilator lint_off UNUSEDSIGNAL
   wire tdr_write;
   wire [AST_PADDR_W-1:WORD_LSB] tdr_addr;
   wire [AST_REG_W-1:0] tdr_wdata;
+  // verilator lint_on UNUSEDSIGNAL
+  wire tdr_write_next;
+  wire [AST_PADDR_W-1:WORD_LSB] tdr_addr_next;
+  wire [AST_REG_W-1:0] tdr_wdata_next;
   wire tdr_grant;
   wire [AST_REG_W-1:0] bus_rdata;
   wire bus_err;
@@ -169,6 +175,9 @@ module ast_mbist #(
       .tdr_write (tdr_write),
       .tdr_addr  (tdr_addr),
       .tdr_wdata (tdr_wdata),
+      .tdr_write_next(tdr_write_next),
+      .tdr_addr_next(tdr_addr_next),
+      .tdr_wdata_next(tdr_wdata_next),
       .tdr_grant (tdr_grant),
       .bus_rdata (bus_rdata),
       .bus_err   (bus_err)
@@ -184,6 +193,8 @@ module ast_mbist #(
   wire [AST_STRB_W-1:0] bus_strb;
 
   ast_access u_access (
+      .clk      (clk),
+      .rst_n    (rst_sync_n),
       .psel     (psel),
       .penable  (penable),
       .pwrite   (pwrite),
@@ -203,10 +214,10 @@ module ast_mbist #(
       .bus_rdata(bus_rdata),
       .bus_err  (bus_err),
       .tdr_req  (tdr_req),
-      .tdr_write(tdr_write),
-      .tdr_addr (tdr_addr),
-      .tdr_wdata(tdr_wdata),
-      .tdr_grant(tdr_grant)
+      .tdr_write_next(tdr_write_next),
+      .tdr_addr_next (tdr_addr_next),
+      .tdr_wdata_next(tdr_wdata_next),
+      .tdr_grant     (tdr_grant)
   );
 
   // commands and configuration
@@ -608,6 +619,7 @@ module ast_mbist #(
   wire [AST_LOOP0_W-1:0] tag_loop0_ks;
   wire [AST_LOOP1_W-1:0] tag_loop1_ks;
   wire [AST_OPNUM_W-1:0] tag_num_ks;
+  wire [AST_OPNUM_W-1:0] tag_num_cs;
   wire cmp_fail_any_ks;
 
   ast_compare #(
@@ -643,6 +655,7 @@ module ast_mbist #(
       .tag_loop0_ks (tag_loop0_ks),
       .tag_loop1_ks (tag_loop1_ks),
       .tag_num_ks   (tag_num_ks),
+      .tag_num_cs   (tag_num_cs),
       .fail_any_ks  (cmp_fail_any_ks)
   );
 
@@ -667,6 +680,9 @@ module ast_mbist #(
 
   assign fail_any_ks = cmp_fail_any_ks | tr_fail_ks;
 
+  // The early SKIP compare takes the compare's stage C op number in both
+  // modes. A transparent run keeps SKIP at 0, where every op number passes.
+
   ast_fail_fifo u_fail_fifo (
       .clk            (clk),
       .rst_n          (rst_sync_n),
@@ -678,6 +694,7 @@ module ast_mbist #(
       .tag_loop0_ks   (fifo_loop0_ks),
       .tag_loop1_ks   (fifo_loop1_ks),
       .tag_num_ks     (fifo_num_ks),
+      .tag_num_cs     (tag_num_cs),
       .run_mode       (run_mode),
       .run_start      (run_start),
       .pass_start     (pass_start),

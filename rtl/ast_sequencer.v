@@ -153,7 +153,7 @@ module ast_sequencer #(
   reg     [              31:0] pause_count;
   reg                          cur_valid;
   reg     [     AST_ROM_W-1:0] cur_element;
-  reg     [   AST_OPNUM_W-1:0] op_count;
+  wire    [   AST_OPNUM_W-1:0] op_count;
 
   // --------------------------------------------------------------------------
   // Group selection
@@ -325,6 +325,18 @@ module ast_sequencer #(
   wire [AST_MAX_PORTS-1:0] done_ports_next = pass_complete ? (done_ports | grp_ports) : done_ports;
   wire [AST_MAX_PORTS-1:0] untested_next = run_ports & ~done_ports_next;
 
+  // run end and untested ports as they are when no ABORT acts in this cycle
+  wire grant_held = (state == ST_WAIT) && ((hold_ack & grp_ports) == grp_ports);
+  wire timeout_held = (state == ST_WAIT) && !grant_held &&
+      (cfg_grant_timeout != 32'd0) && (grant_count == 32'd1);
+  wire pass_end_held = running && issue_done && !halt_issue && (drain_count == 3'd0);
+  wire pass_complete_held = (pass_end_held && !(stop_hit && (run_mode != AST_MODE_NORMAL))) ||
+      (tr_holding && tr_end);
+  wire run_end_held = ((pass_complete_held || timeout_held) && !next_exists) ||
+      ((state == ST_ABORT) && (abort_count == 3'd0));
+  wire [AST_MAX_PORTS-1:0] untested_held =
+      run_ports & ~(pass_complete_held ? (done_ports | grp_ports) : done_ports);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state         <= ST_IDLE;
@@ -368,7 +380,6 @@ module ast_sequencer #(
         st_aborted    <= 1'b0;
         st_timeout    <= 1'b0;
         st_err        <= AST_ERR_NONE;
-        st_untested   <= {AST_MAX_PORTS{1'b0}};
       end else if (start_refused) begin
         st_done <= 1'b1;
         st_pass <= 1'b0;
@@ -387,7 +398,6 @@ module ast_sequencer #(
         grp_ports     <= load_ports;
         hold_req      <= load_ports;
         test_mode     <= {AST_MAX_PORTS{1'b0}};
-        grant_count   <= cfg_grant_timeout;
         geo_words     <= tab_words[load_group*AST_WORDS_W+:AST_WORDS_W];
         geo_rows      <= tab_rows[load_group*AST_WORDS_W+:AST_WORDS_W];
         geo_cmux_log2 <= tab_cmux_log2[load_group*AST_CMUX_LOG2_W+:AST_CMUX_LOG2_W];
@@ -406,7 +416,6 @@ module ast_sequencer #(
         st_aborted  <= (state == ST_ABORT) || st_tr_abort_held || (tr_holding && cmd_abort);
         st_pass     <= (state != ST_ABORT) && !st_tr_abort_held && !(tr_holding && cmd_abort) &&
             !fail_seen_next && (untested_next == 0);
-        st_untested <= untested_next;
       end else if (grant) begin
         state     <= ST_RUN;
         test_mode <= grp_ports;
@@ -420,11 +429,18 @@ module ast_sequencer #(
         st_wait_drain <= 1'b0;
       end
 
-      if (!(start_ok || group_next) && state == ST_WAIT && grant_count != 32'd0)
-        grant_count <= grant_count - 32'd1;
+      // The timeout count is loaded in every cycle outside the wait and at a
+      // timeout, which covers each load of a group without the late stop_hit
+      // and command paths behind group_next.
+      if (state != ST_WAIT || timeout) grant_count <= cfg_grant_timeout;
+      else if (grant_count != 32'd0) grant_count <= grant_count - 32'd1;
       if (state == ST_ABORT && abort_count != 3'd0) abort_count <= abort_count - 3'd1;
       if (group_end) done_ports <= done_ports_next;
       if (timeout) st_timeout <= 1'b1;
+
+      // the same as the run_end branch above, with ABORT taken last
+      if (start_ok) st_untested <= {AST_MAX_PORTS{1'b0}};
+      else if (run_end_held && !abort_now) st_untested <= untested_held;
       if (tr_holding && cmd_abort) st_tr_abort_held <= 1'b1;
     end
   end
@@ -441,14 +457,12 @@ module ast_sequencer #(
       pause_count <= 32'd0;
       stopping    <= 1'b0;
       drain_count <= {DRAIN_W{1'b0}};
-      op_count    <= {AST_OPNUM_W{1'b0}};
     end else if (pass_go) begin
       cur_valid   <= 1'b0;
       issue_done  <= 1'b0;
       pausing     <= 1'b0;
       stopping    <= 1'b0;
       drain_count <= grp_lat + DRAIN_BASE;
-      op_count    <= {AST_OPNUM_W{1'b0}};
     end else begin
       if (halt_issue) stopping <= 1'b1;
 
@@ -471,12 +485,42 @@ module ast_sequencer #(
 
       if (issue) begin
         drain_count <= grp_lat + DRAIN_BASE;
-        op_count    <= op_count + 40'd1;
       end else if (drain_count != 3'd0) begin
         drain_count <= drain_count - 3'd1;
       end
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Op counter
+  // --------------------------------------------------------------------------
+  // The op number is two halves. The carry into the upper half is registered
+  // as the lower half being all ones, so no edge sees a 40-bit carry chain.
+  localparam integer COUNT_LOW_W = AST_OPNUM_W / 2;
+  localparam integer COUNT_HIGH_W = AST_OPNUM_W - COUNT_LOW_W;
+  localparam [COUNT_LOW_W-1:0] COUNT_LOW_LAST = {COUNT_LOW_W{1'b1}};
+
+  reg [COUNT_LOW_W-1:0] count_low;
+  reg [COUNT_HIGH_W-1:0] count_high;
+  reg count_low_full;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_low      <= {COUNT_LOW_W{1'b0}};
+      count_high     <= {COUNT_HIGH_W{1'b0}};
+      count_low_full <= 1'b0;
+    end else if (pass_go) begin
+      count_low      <= {COUNT_LOW_W{1'b0}};
+      count_high     <= {COUNT_HIGH_W{1'b0}};
+      count_low_full <= 1'b0;
+    end else if (issue) begin
+      count_low      <= count_low + 1'b1;
+      count_low_full <= (count_low == COUNT_LOW_LAST - 1'b1);
+      if (count_low_full) count_high <= count_high + 1'b1;
+    end
+  end
+
+  assign op_count = {count_high, count_low};
 
   // --------------------------------------------------------------------------
   // Issue stage registers

@@ -17,6 +17,9 @@ module ast_tdr_link (
     tdr_write,
     tdr_addr,
     tdr_wdata,
+    tdr_write_next,
+    tdr_addr_next,
+    tdr_wdata_next,
     tdr_grant,
     bus_rdata,
     bus_err
@@ -40,6 +43,9 @@ module ast_tdr_link (
   output wire tdr_write;
   output wire [AST_PADDR_W-1:WORD_LSB] tdr_addr;
   output wire [AST_REG_W-1:0] tdr_wdata;
+  output wire tdr_write_next;
+  output wire [AST_PADDR_W-1:WORD_LSB] tdr_addr_next;
+  output wire [AST_REG_W-1:0] tdr_wdata_next;
   input wire tdr_grant;
   input wire [AST_REG_W-1:0] bus_rdata;
   input wire bus_err;
@@ -48,16 +54,16 @@ module ast_tdr_link (
   // Resets
   // ==========================================================================
   // The handshake half is also reset by the tck side's reset, so a request
-  // toggle cleared by trst_n is never taken as a new command.
-  wire tdr_up;
+  // toggle cleared by trst_n is never taken as a new command. Both resets
+  // enter one synchronizer, so every handshake flop has a single clk-domain
+  // reset, released two edges after both are high and never before rst_n.
+  wire link_rst_n;
 
-  ast_reset_sync u_tdr_reset (
+  ast_reset_sync u_link_reset (
       .clk       (clk),
-      .rst_n     (tdr_rst_n),
-      .rst_sync_n(tdr_up)
+      .rst_n     (rst_n & tdr_rst_n),
+      .rst_sync_n(link_rst_n)
   );
-
-  wire link_rst_n = rst_n & tdr_up;
 
   // ==========================================================================
   // Request detection
@@ -131,6 +137,11 @@ module ast_tdr_link (
   assign tdr_write = write_q;
   assign tdr_addr = addr_q;
   assign tdr_wdata = wdata_q;
+
+  // command after this edge, for the register bus flops
+  assign tdr_write_next = take ? cmd_write : write_q;
+  assign tdr_addr_next = take ? cmd_addr : addr_q;
+  assign tdr_wdata_next = take ? cmd_wdata : wdata_q;
   assign ack_toggle = ack_q;
   assign rsp_rdata = rdata_q;
   assign rsp_err = err_q;

@@ -92,7 +92,7 @@ module ast_transparent (
   reg [STATE_W-1:0] state;
   reg [INDEX_W-1:0] read_index;
   reg [INDEX_W-1:0] write_index;
-  reg [AST_OPNUM_W-1:0] op_count;
+  wire [AST_OPNUM_W-1:0] op_count;
   reg [2:0] drain_count;
   reg [WINDOW_W-1:0] window_count;
 
@@ -239,6 +239,37 @@ module ast_transparent (
   assign tr_wmask_is = {AST_DATA_W{1'b1}};
 
   // ==========================================================================
+  // Op counter
+  // ==========================================================================
+  // The op number is two halves. The carry into the upper half is registered
+  // as the lower half being all ones, so no edge sees a 40-bit carry chain.
+  localparam integer COUNT_LOW_W = AST_OPNUM_W / 2;
+  localparam integer COUNT_HIGH_W = AST_OPNUM_W - COUNT_LOW_W;
+  localparam [COUNT_LOW_W-1:0] COUNT_LOW_LAST = {COUNT_LOW_W{1'b1}};
+
+  reg [COUNT_LOW_W-1:0] count_low;
+  reg [COUNT_HIGH_W-1:0] count_high;
+  reg count_low_full;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_low      <= {COUNT_LOW_W{1'b0}};
+      count_high     <= {COUNT_HIGH_W{1'b0}};
+      count_low_full <= 1'b0;
+    end else if (active) begin
+      count_low      <= count_low + 1'b1;
+      count_low_full <= (count_low == COUNT_LOW_LAST - 1'b1);
+      if (count_low_full) count_high <= count_high + 1'b1;
+    end else if (tr_go && state == ST_IDLE) begin
+      count_low      <= {COUNT_LOW_W{1'b0}};
+      count_high     <= {COUNT_HIGH_W{1'b0}};
+      count_low_full <= 1'b0;
+    end
+  end
+
+  assign op_count = {count_high, count_low};
+
+  // ==========================================================================
   // Sequencing
   // ==========================================================================
   reg [AST_ENTRY_W-1:0] last_read_entry;
@@ -249,7 +280,6 @@ module ast_transparent (
       state         <= ST_IDLE;
       read_index    <= {INDEX_W{1'b0}};
       write_index   <= {INDEX_W{1'b0}};
-      op_count      <= {AST_OPNUM_W{1'b0}};
       drain_count   <= 3'd0;
       pend_entry    <= {PEND_W{1'b0}};
       cur_entry     <= {AST_ENTRY_W{1'b0}};
@@ -265,7 +295,6 @@ module ast_transparent (
         state        <= ST_PREDICT;
         read_index   <= {INDEX_W{1'b0}};
         write_index  <= {INDEX_W{1'b0}};
-        op_count     <= {AST_OPNUM_W{1'b0}};
         pend_entry   <= {PEND_W{1'b0}};
         window_count <= {WINDOW_W{1'b0}};
       end else if (state != ST_IDLE) begin
@@ -274,7 +303,6 @@ module ast_transparent (
 
       // issue
       if (active) begin
-        op_count <= op_count + 1'b1;
         if (go_next) begin
           state         <= ST_ELEMENT;
           read_index    <= {INDEX_W{1'b0}};

@@ -81,6 +81,9 @@ module tb_tdr;
   wire tdr_write;
   wire [11:2] tdr_addr;
   wire [31:0] tdr_wdata;
+  wire tdr_write_next;
+  wire [11:2] tdr_addr_next;
+  wire [31:0] tdr_wdata_next;
   wire tdr_grant;
 
   // ==========================================================================
@@ -93,6 +96,8 @@ module tb_tdr;
   );
 
   ast_access u_access (
+      .clk      (clk),
+      .rst_n    (rst_sync_n),
       .psel     (psel),
       .penable  (penable),
       .pwrite   (pwrite),
@@ -112,9 +117,9 @@ module tb_tdr;
       .bus_rdata(bus_rdata),
       .bus_err  (bus_err),
       .tdr_req  (tdr_req),
-      .tdr_write(tdr_write),
-      .tdr_addr (tdr_addr),
-      .tdr_wdata(tdr_wdata),
+      .tdr_write_next(tdr_write_next),
+      .tdr_addr_next (tdr_addr_next),
+      .tdr_wdata_next(tdr_wdata_next),
       .tdr_grant(tdr_grant)
   );
 
@@ -153,6 +158,9 @@ module tb_tdr;
       .tdr_write (tdr_write),
       .tdr_addr  (tdr_addr),
       .tdr_wdata (tdr_wdata),
+      .tdr_write_next(tdr_write_next),
+      .tdr_addr_next (tdr_addr_next),
+      .tdr_wdata_next(tdr_wdata_next),
       .tdr_grant (tdr_grant),
       .bus_rdata (bus_rdata),
       .bus_err   (bus_err)

@@ -1,0 +1,15 @@
+// ============================================================================
+// ast_lint.vlt : Verilator lint waivers
+// ============================================================================
+`verilator_config
+
+// ----------------------------------------------------------------------------
+// Shared constant files
+// ----------------------------------------------------------------------------
+// Every module includes the shared localparam files in its body and uses a
+// few of their constants, so unused parameters are waived in these files
+// alone. The -match form is needed because a plain file waiver covers only
+// the first module that includes the file.
+lint_off -rule UNUSEDPARAM -file "*/ast_defs.vh" -match "*"
+lint_off -rule UNUSEDPARAM -file "*/ast_cluster_cfg.vh" -match "*"
+lint_off -rule UNUSEDPARAM -file "*/ast_ca_rules.vh" -match "*"
