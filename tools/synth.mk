@@ -1,0 +1,99 @@
+# ============================================================================
+# synth.mk : synthesis targets and gatesyn options
+# ============================================================================
+
+# ----------------------------------------------------------------------------
+# Tool and kit
+# ----------------------------------------------------------------------------
+SYNTH          := gatesyn
+SYNTH_SCRIPT   := tools/synth.tcl
+SYNTH_STDCELL   = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
+SYNTH_LIBERTY   = $(SYNTH_STDCELL)/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+SYNTH_LEF       = $(SYNTH_STDCELL)/lef/sg13g2_tech.lef
+SYNTH_THREADS  := $(shell nproc)
+SYNTH_SDC      := syn/ast_mbist.sdc
+SYNTH_DIR       = $(BUILD)/synth
+
+# ----------------------------------------------------------------------------
+# Geometries
+# ----------------------------------------------------------------------------
+# cluster1 is the production FFT cluster. full reads the tables of
+# syn/include, eight ports of 65,536 x 72 at latency 3.
+SYNTH_RUNS             := cluster1 full
+SYNTH_CLUSTER_cluster1 := 1
+SYNTH_INCLUDE_cluster1 :=
+SYNTH_CLUSTER_full     := 4
+SYNTH_INCLUDE_full     := syn/include
+
+.PHONY: synth synth-clean $(SYNTH_RUNS:%=synth-%)
+
+# ----------------------------------------------------------------------------
+# One run
+# ----------------------------------------------------------------------------
+# The recipe fails when the tool fails, a report is missing or the worst setup
+# slack is negative, so a timing fault stops make like any other check.
+$(SYNTH_RUNS:%=synth-%): synth-%: rtl-present
+	@test -n "$(PDK_ROOT)" || { echo "FAIL synthesis $*: PDK_ROOT is not set"; exit 1; }
+	@test -f $(SYNTH_LIBERTY) || { echo "FAIL synthesis $*: missing $(SYNTH_LIBERTY)"; exit 1; }
+	@test -n "$(SYNTH_CLUSTER_$*)" || { echo "FAIL synthesis $*: unknown geometry"; exit 1; }
+	@rm -rf $(SYNTH_DIR)/$* && mkdir -p $(SYNTH_DIR)/$*
+	@log=$(SYNTH_DIR)/$*/synth.log; \
+	if ! $(SYNTH) $(SYNTH_SCRIPT) top $(RTL_TOP) cluster $(SYNTH_CLUSTER_$*) \
+	       filelist $(RTL_LIST) includes "$(SYNTH_INCLUDE_$*)" liberty $(SYNTH_LIBERTY) \
+	       lef $(SYNTH_LEF) sdc $(SYNTH_SDC) threads $(SYNTH_THREADS) out $(SYNTH_DIR)/$* \
+	       > $$log 2>&1; then \
+	  echo "FAIL synthesis $*: tool error ($$log)"; grep -m 20 -E '^(ERROR|Error)' $$log; exit 1; \
+	fi
+	@log=$(SYNTH_DIR)/$*/synth.log; \
+	if grep -q 'SV-003/include' $$log; then \
+	  echo "FAIL synthesis $*: an include override was not taken ($$log)"; grep 'SV-003/include' $$log; exit 1; \
+	fi; \
+	if grep -q 'SDC-002' $$log; then \
+	  echo "FAIL synthesis $*: a constraint was not applied ($$log)"; grep 'SDC-002' $$log; exit 1; \
+	fi; \
+	for bypass in func rdata; do \
+	  grep -q '^Endpoint .*, slack [-0-9.]*$$' $(SYNTH_DIR)/$*/bypass_$$bypass.rpt || \
+	    { echo "FAIL synthesis $*: no timed bypass path in bypass_$$bypass.rpt"; exit 1; }; \
+	done; \
+	grep -o '^Warning: \[[^]]*\]' $$log | sort | uniq -c | sed 's/^ */  /' || true
+	@awk '/^Endpoint /{ if (name != "") print line "  depth " depth; \
+	       name = $$2; gsub(",", "", name); depth = 0; line = sprintf("  %-48s", name) } \
+	     /^Startpoint /{ start = $$2; gsub(",", "", start); line = line "  from " start } \
+	     / -> /{ depth++ } \
+	     END { if (name != "") print line "  depth " depth }' \
+	  $(SYNTH_DIR)/$*/paths.rpt > $(SYNTH_DIR)/$*/worst_paths.txt
+	@results=$(SYNTH_DIR)/$*/results.rpt; \
+	slack=$$(sed -n 's/^worst slack //p' $$results); \
+	cells=$$(sed -n 's/^cells //p' $$results); \
+	area=$$(sed -n 's/^area //p' $$results); \
+	failing=$$(sed -n 's/^failing endpoints //p' $(SYNTH_DIR)/$*/failing_count.rpt 2>/dev/null); \
+	if [ -z "$$slack" ] || [ -z "$$cells" ] || [ -z "$$area" ] || [ -z "$$failing" ]; then \
+	  echo "FAIL synthesis $*: a report lacks slack, cells, area or the failing count"; exit 1; \
+	fi; \
+	summary="worst setup slack $$slack ns, $$failing failing endpoints, $$cells cells, area $$area um2"; \
+	for bypass in func rdata; do \
+	  sed -n 's/^Endpoint \(.*\), slack \([-0-9.]*\)$$/  bypass '$$bypass': \1 slack \2/p' \
+	    $(SYNTH_DIR)/$*/bypass_$$bypass.rpt; \
+	done; \
+	sed -n 's/^Note: \[FLOW-040\] /  layout estimate: /p' $(SYNTH_DIR)/$*/synth.log; \
+	if awk -v slack="$$slack" 'BEGIN { exit !(slack + 0 >= 0) }'; then \
+	  echo "PASS synthesis $*: $$summary"; \
+	else \
+	  echo "FAIL synthesis $*: $$summary"; cat $(SYNTH_DIR)/$*/worst_paths.txt; exit 1; \
+	fi
+
+# ----------------------------------------------------------------------------
+# All geometries
+# ----------------------------------------------------------------------------
+synth:
+	@status=0; \
+	for run in $(SYNTH_RUNS); do \
+	  $(MAKE) --no-print-directory synth-$$run || status=1; \
+	done; \
+	exit $$status
+
+synth-clean:
+	rm -rf $(SYNTH_DIR)
+
+# Included ahead of the main targets, so the next rule read stays the default.
+.DEFAULT_GOAL :=

@@ -1,0 +1,54 @@
+# ============================================================================
+# tools.mk : tool names and options of the build
+# ============================================================================
+
+# ----------------------------------------------------------------------------
+# Simulator
+# ----------------------------------------------------------------------------
+SIM             := poppy sim
+SIM_FLAGS       := --seed 1
+SIM_TOP         := --top
+SIM_INCDIR      := -I
+SIM_PARAM       := -G
+SIM_FILELIST    := -f
+SIM_PASS_TEXT   := TEST PASSED
+
+# Random start state of every register of the design, seed in $(1). The
+# -initreg option only seeds UDP tables and leaves the design's registers at X.
+SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module $(RTL_TOP)
+
+# ----------------------------------------------------------------------------
+# Lint
+# ----------------------------------------------------------------------------
+LINT_VERILATOR       := verilator
+LINT_VERILATOR_FLAGS := --lint-only -Wall
+LINT_VERILATOR_TOP   := --top-module
+LINT_VERILATOR_PARAM := -G
+LINT_SLANG           := slang
+LINT_SLANG_FLAGS     := -Wextra -Werror --quiet
+LINT_SLANG_TOP       := --top
+LINT_SLANG_PARAM     := -G
+
+# ----------------------------------------------------------------------------
+# Synthesis lint
+# ----------------------------------------------------------------------------
+ELAB_LINT       := gatesyn lint
+ELAB_LINT_FLAGS := --rules chip --no-latches
+ELAB_LINT_TOP   := --top
+ELAB_LINT_PARAM := -G
+ELAB_LINT_LIST  := -f
+
+# ----------------------------------------------------------------------------
+# Formal
+# ----------------------------------------------------------------------------
+FORMAL          := sby
+FORMAL_FLAGS    := -f
+FORMAL_PREFIX   := --prefix
+FORMAL_PASS     := DONE (PASS
+FORMAL_DONE     := DONE (
+
+# ----------------------------------------------------------------------------
+# Python
+# ----------------------------------------------------------------------------
+PYTHON          := python3
+PYTEST          := $(PYTHON) -m pytest -q -p no:cacheprovider
