@@ -203,9 +203,9 @@ rst_n high again             The order file holds the power-on program. A start
                              the last TDR command is never replayed, and the
                              TDR's CORE_RESET bit is set.
 trst_n low                   The TDR's shift register, result and sticky bits
-                             are cleared and its handshake restarts from 0. A
-                             command already taken by the clk side completes
-                             there. The clk side is not otherwise affected.
+                             are cleared. Its handshake is not reset, so a
+                             command already issued is performed exactly once.
+                             The clk side is not affected.
 trst_n high again            No command is created or lost (see Resets of the
                              TDR).
 ===========================  ==================================================
@@ -1034,13 +1034,13 @@ Resets of the TDR
 -----------------
 
 ``trst_n`` is synchronized to ``tck`` and ``rst_n`` to ``clk``, both asserted
-asynchronously. The clk side's synchronized reset is brought into the tck
-domain, and the tck side's synchronized reset into the clk domain, each
-through its own reset synchronizer. The two handshake halves (request toggle
-and its issued flag on the tck side, last taken toggle and acknowledge toggle
-on the clk side, and the toggle synchronizers) are reset by either reset. Both
-halves assert their reset at the same instant and restart from 0, so a reset
-neither replays nor creates a command.
+asynchronously. The clk side's synchronized reset is also brought into the tck
+domain through a reset synchronizer of its own. The handshake (request toggle
+and its pending flag on the tck side, last taken toggle and acknowledge toggle
+on the clk side, and the toggle synchronizers) is reset by ``rst_n`` only, on
+both sides at the same instant, so both toggles restart from 0 and no command
+is replayed or created. ``trst_n`` does not touch the handshake, so a command
+issued before it is neither lost nor repeated.
 
 The following table gives what each reset does to the TDR on its own.
 
@@ -1054,17 +1054,16 @@ Reset                  Effect on the TDR
                        VALID, RDATA, ERROR and OVERRUN are kept.
 ``rst_n`` high again   The tck side sees the clk side out of reset two or three
                        ``tck`` edges after the clk domain leaves reset. A
-                       command issued from that edge on is performed once, even
-                       if the clk side's handshake half leaves reset later.
+                       command issued from that edge on is performed once.
 ``trst_n`` low         The shift register, VALID, RDATA, ERROR and the sticky
                        bits are cleared, and Capture, Shift and Update are
-                       ignored. A command whose request the clk side has not
-                       yet taken is cancelled and never performed. A command
-                       already taken completes on the register bus, but its
-                       acknowledge is not sent.
+                       ignored. A command already issued stays pending, is
+                       performed exactly once on the register bus, and its
+                       acknowledge is taken normally, which loads RDATA and
+                       ERROR and sets VALID.
 ``trst_n`` high again  The register acts from the second rising edge of
-                       ``tck`` after ``trst_n`` rises, and a command can be
-                       issued at that edge.
+                       ``tck`` after ``trst_n`` rises. A command can be issued
+                       at that edge when no earlier command is pending.
 =====================  =========================================================
 
 The command register has no reset. It is read by the clk side only after a
