@@ -6,12 +6,13 @@
 # is replaced by a harness-local counter over the group's words, which is all
 # the sequencer observes of it (ag_last).
 #
-# The cover of one whole pass at the 4-bit geometry needs about 165 steps, and
-# the cover task does not get that deep within five minutes with any of the
-# installed solvers. Its depth is therefore cut to 64 steps, which it searches
-# in that time. At 64 steps the whole-pass cover is not reached, so the cover
-# task reports it unreached and this job does not show that the proof is
-# non-vacuous.
+# The cover of one whole pass at the 4-bit geometry needs about 165 steps,
+# which the cover task does not reach within five minutes with any of the
+# installed solvers. The cover task therefore shows a shallower point instead:
+# the last op of the first element followed in the next cycle by the first op
+# of the second element. It is reached well inside the cover depth of 40
+# steps, so the assumptions admit a granted, running pass and the proofs are
+# not vacuous. No cover reaches the end of a pass or the pause.
 
 [tasks]
 a4
@@ -22,7 +23,7 @@ cover
 a4: mode prove
 a6: mode prove
 cover: mode cover
-cover: depth 64
+cover: depth 40
 
 [engines]
 a4: abc pdr

@@ -142,6 +142,7 @@ module seq_issue_top #(
       .op_num_is        (op_num_is),
       .grp_lat          (grp_lat),
       .fail_any_ks      (fail_any_ks),
+      .stop_hit         (1'b0),
       .stop_fs          (1'b0),
       .fifo_count       (fifo_count),
       .run_mode         (run_mode),
@@ -206,6 +207,14 @@ module seq_issue_top #(
     end
   end
 
+  // element turnaround seen by the cover
+  reg first_element_done;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) first_element_done <= 1'b0;
+    else first_element_done <= op_valid_is && op_entry_is == 4'd0 && ag_last;
+  end
+
   always @(posedge clk) begin
     if (rst_n && !initial_cycle) begin
       // one op every cycle of a pass outside the pause
@@ -213,8 +222,10 @@ module seq_issue_top #(
       // op 0 follows the grant edge
       assert (!test_mode_rose || op_valid_is);
       // the look-ahead is never late
-      assert (!(u_seq.running && !u_seq.stop_hit && u_seq.want_head) || u_seq.head_valid);
-      cover (op_valid_is && op_entry_is == 4'd6 && ag_last);
+      assert (!(u_seq.running && !u_seq.halt_issue && u_seq.want_head) || u_seq.head_valid);
+      // The whole pass is too deep for the cover depth. The turnaround from
+      // entry 0 to entry 1 is the shallowest point past an element end.
+      cover (first_element_done && op_valid_is && op_entry_is == 4'd1 && op_index_is == 3'd0);
     end
   end
 

@@ -148,6 +148,7 @@ module seq_pause_top (
       .op_num_is        (op_num_is),
       .grp_lat          (grp_lat),
       .fail_any_ks      (fail_any_ks),
+      .stop_hit         (1'b0),
       .stop_fs          (1'b0),
       .fifo_count       (fifo_count),
       .run_mode         (run_mode),

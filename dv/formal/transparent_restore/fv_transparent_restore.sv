@@ -3,7 +3,9 @@
 // ============================================================================
 
 module fv_transparent_restore #(
-    parameter integer CLUSTER = 5
+    parameter integer CLUSTER = 5,
+    parameter integer PROGRAM_ENTRIES = 3,
+    parameter integer WIDTH_LIMIT = 72
 ) (
     input logic clk,
     input logic rst_n
@@ -13,14 +15,21 @@ module fv_transparent_restore #(
   `include "ast_cluster_cfg.vh"
 
   localparam integer WORDS = AST_PORT_WORDS[AST_CFG_WORDS_W-1:0];
-  localparam integer WIDTH = AST_PORT_WIDTH[AST_CFG_WIDTH_W-1:0];
+  localparam integer PORT_WIDTH = AST_PORT_WIDTH[AST_CFG_WIDTH_W-1:0];
+  localparam integer WIDTH = (PORT_WIDTH < WIDTH_LIMIT) ? PORT_WIDTH : WIDTH_LIMIT;
   localparam integer LAT = AST_PORT_LAT[AST_CFG_LAT_W-1:0];
   localparam integer ADDR_BITS = $clog2(WORDS);
   localparam integer MEM_W = WORDS * WIDTH;
-  localparam integer PROGRAM_ENTRIES = 3;
   localparam integer GO_CYCLE = 3;
-  localparam integer MAX_K = 2 * PROGRAM_ENTRIES;
+
+  // Every two-op element of transparent form inverts the content, so an odd
+  // program length leaves one element with a single read.
+  localparam integer MAX_K = 2 * PROGRAM_ENTRIES - (PROGRAM_ENTRIES % 2);
   localparam integer MAX_WINDOW = (MAX_K + 1) * WORDS + LAT + 4;
+
+  // With the job's two entries the longest run ends at step 48, so the job
+  // depth is 49. Three entries would end at step 56.
+  localparam integer END_STEP = GO_CYCLE + MAX_WINDOW;
   localparam [31:0] END_ENTRY = 32'hC000_0000;
 
   // ==========================================================================
@@ -79,17 +88,17 @@ module fv_transparent_restore #(
   // ==========================================================================
   // Reset and start
   // ==========================================================================
-  logic [3:0] cycle;
+  logic [7:0] cycle;
   logic started;
 
   always_ff @(posedge clk) begin
     if (!started) started <= 1'b1;
-    if (cycle != 4'hF) cycle <= cycle + 1'b1;
+    if (cycle != 8'hFF) cycle <= cycle + 1'b1;
   end
 
   initial begin
     started = 1'b0;
-    cycle   = 4'd0;
+    cycle   = 8'd0;
   end
 
   always_comb begin
@@ -233,8 +242,10 @@ module fv_transparent_restore #(
   always_comb begin
     if (rst_n && tr_end) a_restored : assert (content == initial_content);
     if (rst_n) a_window_bound : assert (since_go <= MAX_WINDOW);
+    if (rst_n && cycle >= END_STEP) a_run_ended : assert (ended || tr_end);
     if (rst_n && tr_end) a_no_mismatch : assert (!tr_mismatch && !tr_fail_ks);
     if (rst_n) c_ended : cover (ended);
+    if (rst_n) c_longest_run : cover (tr_end && cycle == END_STEP);
   end
 
 endmodule

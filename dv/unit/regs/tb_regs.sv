@@ -110,6 +110,28 @@ module tb_regs;
   logic [7:0] blocked = '0;
   logic pop;
 
+  // serial register side of the bus, driven by the test
+  logic tdr_req = 1'b0;
+  logic tdr_write = 1'b0;
+  logic [11:2] tdr_addr = '0;
+  logic [31:0] tdr_wdata = '0;
+  logic tdr_grant;
+
+  // counters, MISR and transparent engine, driven by the test
+  logic [8*32-1:0] fail_total = '0;
+  logic [8*32-1:0] fail_rows = '0;
+  logic [72*16-1:0] io_count = '0;
+  logic count_clear;
+  logic [2:0] cfg_io_select;
+  logic [71:0] misr_state = '0;
+  logic [2:0] cfg_tr_port;
+  logic [2:0] cfg_tr_size;
+  logic [15:0] cfg_tr_base;
+  logic tr_advance = 1'b0;
+  logic [15:0] tr_window = '0;
+  logic tr_mismatch = 1'b0;
+  logic st_tr_abort_held = 1'b0;
+
   // ==========================================================================
   // Units under test
   // ==========================================================================
@@ -120,29 +142,31 @@ module tb_regs;
   );
 
   ast_access u_access (
-      .psel     (psel),
-      .penable  (penable),
-      .pwrite   (pwrite),
-      .paddr    (paddr),
-      .pwdata   (pwdata),
-      .pstrb    (pstrb),
-      .pprot    (pprot),
-      .prdata   (prdata),
-      .pready   (pready),
-      .pslverr  (pslverr),
-      .rst_done (rst_sync_n),
-      .bus_valid(bus_valid),
-      .bus_write(bus_write),
-      .bus_addr (bus_addr),
-      .bus_wdata(bus_wdata),
-      .bus_strb (bus_strb),
-      .bus_rdata(bus_rdata),
-      .bus_err  (bus_err),
-      .tdr_req  (1'b0),
-      .tdr_write(1'b0),
-      .tdr_addr (10'd0),
-      .tdr_wdata(32'd0),
-      .tdr_grant()
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .psel          (psel),
+      .penable       (penable),
+      .pwrite        (pwrite),
+      .paddr         (paddr),
+      .pwdata        (pwdata),
+      .pstrb         (pstrb),
+      .pprot         (pprot),
+      .prdata        (prdata),
+      .pready        (pready),
+      .pslverr       (pslverr),
+      .rst_done      (rst_sync_n),
+      .bus_valid     (bus_valid),
+      .bus_write     (bus_write),
+      .bus_addr      (bus_addr),
+      .bus_wdata     (bus_wdata),
+      .bus_strb      (bus_strb),
+      .bus_rdata     (bus_rdata),
+      .bus_err       (bus_err),
+      .tdr_req       (tdr_req),
+      .tdr_write_next(tdr_write),
+      .tdr_addr_next (tdr_addr),
+      .tdr_wdata_next(tdr_wdata),
+      .tdr_grant     (tdr_grant)
   );
 
   ast_apb_regs #(
@@ -205,7 +229,20 @@ module tb_regs;
       .resume_pos       (resume_pos),
       .resume_valid     (resume_valid),
       .blocked          (blocked),
-      .pop              (pop)
+      .pop              (pop),
+      .fail_total       (fail_total),
+      .fail_rows        (fail_rows),
+      .io_count         (io_count),
+      .count_clear      (count_clear),
+      .cfg_io_select    (cfg_io_select),
+      .misr_state       (misr_state),
+      .cfg_tr_port      (cfg_tr_port),
+      .cfg_tr_size      (cfg_tr_size),
+      .cfg_tr_base      (cfg_tr_base),
+      .tr_advance       (tr_advance),
+      .tr_window        (tr_window),
+      .tr_mismatch      (tr_mismatch),
+      .st_tr_abort_held (st_tr_abort_held)
   );
 
   ast_access_chk u_access_chk (
@@ -221,7 +258,7 @@ module tb_regs;
       .pready   (pready),
       .pslverr  (pslverr),
       .bus_valid(bus_valid),
-      .tdr_grant(1'b0)
+      .tdr_grant(tdr_grant)
   );
 
   // ==========================================================================
@@ -245,6 +282,8 @@ module tb_regs;
   int abort_count = 0;
   int continue_count = 0;
   int pop_count = 0;
+  int clear_count = 0;
+  int last_clear_cycle = -1;
   int last_start_cycle = -1;
   logic [1:0] last_start_mode;
   logic last_start_transparent;
@@ -264,6 +303,10 @@ module tb_regs;
       if (cmd_abort) abort_count++;
       if (cmd_continue) continue_count++;
       if (pop) pop_count++;
+      if (count_clear) begin
+        clear_count++;
+        last_clear_cycle = cycle;
+      end
     end
   end
 
@@ -388,27 +431,37 @@ module tb_regs;
     add("FAIL_POS_LO", 12'h0A4, RO, 32'h0, '0, 0);
     add("FAIL_POS_HI", 12'h0A8, RO, 32'h0, '0, 0);
     add("FAIL_POP", 12'h0AC, W1, 32'h0, '0, 0);
+    for (int n = 0; n < 8; n++)
+    add($sformatf("FAIL_TOTAL%0d", n), 12'h100 + 12'(4 * n), RO, 32'h0, '0, 0);
+    for (int n = 0; n < 8; n++)
+    add($sformatf("FAIL_ROWS%0d", n), 12'h120 + 12'(4 * n), RO, 32'h0, '0, 0);
+    add("IO_SELECT", 12'h140, RW, 32'h0, 32'h7, 1);
+    add("COUNT_CLEAR", 12'h144, W1, 32'h0, '0, 0);
+    add("MISR0", 12'h150, RO, 32'h0, '0, 0);
+    add("MISR1", 12'h154, RO, 32'h0, '0, 0);
+    add("MISR2", 12'h158, RO, 32'h0, '0, 0);
+    add("TR_CTRL", 12'h180, RW, 32'h0, 32'h77, 1);
+    // the base bits below S (16 words at the reset TR_CTRL) read 0
+    add("TR_BASE", 12'h184, RW, 32'h0, 32'hFFF0, 1);
+    add("TR_WINDOW", 12'h188, RO, 32'h0, '0, 0);
+    add("TR_STATUS", 12'h18C, RO, 32'h0, '0, 0);
+    for (int n = 0; n < 72; n++)
+    add($sformatf("IO_COUNT%0d", n), 12'h200 + 12'(4 * n), RO, 32'h0, '0, 0);
   end
 
-  // addresses of units not built yet and of gaps in the map
+  // gaps in the map, next to the edges of mapped ranges
   logic [11:0] unmapped[$] = '{
       12'h00C,
       12'h0B0,
       12'h0FC,
-      12'h100,
-      12'h11C,
-      12'h120,
-      12'h13C,
-      12'h140,
-      12'h144,
-      12'h150,
-      12'h158,
-      12'h180,
-      12'h184,
-      12'h188,
-      12'h18C,
-      12'h200,
-      12'h31C,
+      12'h148,
+      12'h14C,
+      12'h15C,
+      12'h17C,
+      12'h190,
+      12'h1FC,
+      12'h320,
+      12'h3FC,
       12'h800,
       12'hFFC
   };
@@ -474,6 +527,11 @@ module tb_regs;
     check("cfg_loop1 reset", {cfg_loop1_count, cfg_loop1_first}, {5'd1, 5'd0});
     check("cfg_seed reset", cfg_seed, 16'h0001);
     check("cfg_mask reset", cfg_mask, 72'h0);
+    check("cfg_io_select reset", cfg_io_select, 3'd0);
+    check("cfg_tr_port reset", cfg_tr_port, 3'd0);
+    check("cfg_tr_size reset", cfg_tr_size, 3'd0);
+    check("cfg_tr_base reset", cfg_tr_base, 16'd0);
+    check("no clear out of reset", clear_count, 0);
   endtask
 
   task automatic test_access_types();
@@ -818,6 +876,217 @@ module tb_regs;
     expect_read("BLOCKED cleared", 12'h018, 32'h0);
   endtask
 
+  // ==========================================================================
+  // Counters, MISR and transparent registers
+  // ==========================================================================
+  task automatic test_counters();
+    logic [31:0] total_value;
+    logic [31:0] rows_value;
+    logic [15:0] io_value;
+
+    // every counter word shows its own slice of the inputs
+    for (int n = 0; n < 8; n++) begin
+      fail_total[n*32+:32] = 32'h1111_1111 * (n + 1) ^ 32'h8000_00A5;
+      fail_rows[n*32+:32]  = ~(32'h0101_0101 * (n + 3));
+    end
+    for (int n = 0; n < 72; n++) io_count[n*16+:16] = 16'hA000 + 16'(n * 257);
+    for (int n = 0; n < 8; n++) begin
+      total_value = fail_total[n*32+:32];
+      rows_value  = fail_rows[n*32+:32];
+      expect_read($sformatf("FAIL_TOTAL%0d", n), 12'h100 + 12'(4 * n), total_value);
+      expect_read($sformatf("FAIL_ROWS%0d", n), 12'h120 + 12'(4 * n), rows_value);
+    end
+    for (int n = 0; n < 72; n++) begin
+      io_value = io_count[n*16+:16];
+      expect_read($sformatf("IO_COUNT%0d", n), 12'h200 + 12'(4 * n), {16'h0, io_value});
+    end
+    expect_read("FAIL_ROWS5 at byte offset 2", 12'h136, fail_rows[5*32+:32]);
+    expect_write("FAIL_TOTAL3 driven", 12'h10C, 32'h0, 4'hF, 1'b1);
+    expect_write("IO_COUNT71 driven", 12'h31C, 32'h0, 4'hF, 1'b1);
+    expect_read("FAIL_TOTAL3 after refused write", 12'h10C, fail_total[3*32+:32]);
+
+    // IO_SELECT names the port of the per-bit counters
+    expect_write("IO_SELECT port 5", 12'h140, 32'h0000_0005, 4'hF, 1'b0);
+    check("cfg_io_select port 5", cfg_io_select, 3'd5);
+    expect_write("IO_SELECT all bits", 12'h140, 32'hFFFF_FFFA, 4'hF, 1'b0);
+    expect_read("IO_SELECT field", 12'h140, 32'h0000_0002);
+    check("cfg_io_select port 2", cfg_io_select, 3'd2);
+    expect_write("IO_SELECT without lane 0", 12'h140, 32'h0000_0007, 4'b1110, 1'b0);
+    check("cfg_io_select kept", cfg_io_select, 3'd2);
+    st_busy = 1'b1;
+    expect_write("IO_SELECT busy", 12'h140, 32'h0000_0006, 4'hF, 1'b1);
+    check("cfg_io_select kept while busy", cfg_io_select, 3'd2);
+    st_busy = 1'b0;
+    expect_write("IO_SELECT restore", 12'h140, 32'h0, 4'hF, 1'b0);
+
+    fail_total = '0;
+    fail_rows  = '0;
+    io_count   = '0;
+    expect_read("FAIL_TOTAL7 cleared input", 12'h11C, 32'h0);
+  endtask
+
+  task automatic test_count_clear();
+    int clears;
+    clears = clear_count;
+    expect_write("COUNT_CLEAR", 12'h144, 32'h0000_0001, 4'hF, 1'b0);
+    check("COUNT_CLEAR gives one clear", clear_count, clears + 1);
+    check("COUNT_CLEAR acts at the write edge", last_clear_cycle, access_cycle);
+    expect_write("COUNT_CLEAR bit 0 low", 12'h144, 32'hFFFF_FFFE, 4'hF, 1'b0);
+    expect_write("COUNT_CLEAR without lane 0", 12'h144, 32'h0000_0001, 4'b1110, 1'b0);
+    expect_read("COUNT_CLEAR reads 0", 12'h144, 32'h0);
+    check("no clear without bit 0 or from a read", clear_count, clears + 1);
+
+    // the clear is a command, never refused while busy
+    st_busy = 1'b1;
+    expect_write("COUNT_CLEAR busy", 12'h144, 32'h0000_0001, 4'hF, 1'b0);
+    check("COUNT_CLEAR acts while busy", clear_count, clears + 2);
+    st_busy = 1'b0;
+    idle(1);
+  endtask
+
+  task automatic test_misr();
+    misr_state = 72'hA5_1234_5678_9ABC_DEF0;
+    expect_read("MISR0", 12'h150, 32'h9ABC_DEF0);
+    expect_read("MISR1", 12'h154, 32'h1234_5678);
+    expect_read("MISR2", 12'h158, 32'h0000_00A5);
+    expect_write("MISR1 driven", 12'h154, 32'h0, 4'hF, 1'b1);
+    misr_state = '1;
+    expect_read("MISR2 ones", 12'h158, 32'h0000_00FF);
+    misr_state = '0;
+  endtask
+
+  task automatic advance_slice();
+    @(posedge clk);
+    #1;
+    tr_advance = 1'b1;
+    @(posedge clk);
+    #1;
+    tr_advance = 1'b0;
+  endtask
+
+  task automatic test_transparent_regs();
+    // port in bits 2:0 and size code in bits 6:4
+    expect_write("TR_CTRL port 6 code 3", 12'h180, 32'hFFFF_FF36, 4'hF, 1'b0);
+    expect_read("TR_CTRL port 6 code 3", 12'h180, 32'h0000_0036);
+    check("cfg_tr_port", cfg_tr_port, 3'd6);
+    check("cfg_tr_size", cfg_tr_size, 3'd3);
+
+    // S is 128 words at code 3, so base bits 6:0 read 0
+    expect_write("TR_BASE at S 128", 12'h184, 32'hFFFF_FFFF, 4'hF, 1'b0);
+    expect_read("TR_BASE at S 128", 12'h184, 32'h0000_FF80);
+    check("cfg_tr_base at S 128", cfg_tr_base, 16'hFF80);
+    expect_write("TR_BASE lane 0", 12'h184, 32'h0000_0000, 4'b0001, 1'b0);
+    expect_read("TR_BASE lane 0", 12'h184, 32'h0000_FF00);
+
+    // port 1 has 32 words: slices of 16 advance 0, 16, 0
+    expect_write("TR_CTRL port 1 code 0", 12'h180, 32'h0000_0001, 4'hF, 1'b0);
+    expect_write("TR_BASE inside slice 1", 12'h184, 32'h0000_001B, 4'hF, 1'b0);
+    expect_read("TR_BASE inside slice 1", 12'h184, 32'h0000_0010);
+    advance_slice();
+    expect_read("TR_BASE wraps at WORDS", 12'h184, 32'h0000_0000);
+    check("cfg_tr_base wraps", cfg_tr_base, 16'h0000);
+    advance_slice();
+    expect_read("TR_BASE next slice", 12'h184, 32'h0000_0010);
+    check("cfg_tr_base next slice", cfg_tr_base, 16'h0010);
+
+    // a slice as large as the port always returns to 0
+    expect_write("TR_CTRL port 1 code 1", 12'h180, 32'h0000_0011, 4'hF, 1'b0);
+    expect_read("TR_BASE at S 32", 12'h184, 32'h0000_0000);
+    advance_slice();
+    expect_read("TR_BASE one slice", 12'h184, 32'h0000_0000);
+
+    // port 3 has 16 words
+    expect_write("TR_CTRL port 3 code 0", 12'h180, 32'h0000_0003, 4'hF, 1'b0);
+    expect_write("TR_BASE port 3", 12'h184, 32'h0, 4'hF, 1'b0);
+    advance_slice();
+    expect_read("TR_BASE port 3 one slice", 12'h184, 32'h0000_0000);
+
+    // busy refusal keeps both registers
+    expect_write("TR_BASE before busy", 12'h184, 32'h0000_0030, 4'hF, 1'b0);
+    st_busy = 1'b1;
+    expect_write("TR_CTRL busy", 12'h180, 32'h0000_0042, 4'hF, 1'b1);
+    expect_write("TR_BASE busy", 12'h184, 32'h0000_0050, 4'hF, 1'b1);
+    expect_read("TR_CTRL kept while busy", 12'h180, 32'h0000_0003);
+    expect_read("TR_BASE kept while busy", 12'h184, 32'h0000_0030);
+    st_busy = 1'b0;
+    expect_write("TR_CTRL restore", 12'h180, 32'h0, 4'hF, 1'b0);
+    expect_write("TR_BASE restore", 12'h184, 32'h0, 4'hF, 1'b0);
+
+    // window and result of the last run
+    tr_window = 16'hBEAD;
+    expect_read("TR_WINDOW", 12'h188, 32'h0000_BEAD);
+    tr_window   = '0;
+    tr_mismatch = 1'b1;
+    expect_read("TR_STATUS MISMATCH", 12'h18C, 32'h0000_0001);
+    tr_mismatch = 1'b0;
+    st_tr_abort_held = 1'b1;
+    expect_read("TR_STATUS ABORT_HELD", 12'h18C, 32'h0000_0002);
+    expect_write("TR_STATUS driven", 12'h18C, 32'h0, 4'hF, 1'b1);
+    st_tr_abort_held = 1'b0;
+    expect_write("TR_WINDOW driven", 12'h188, 32'h0, 4'hF, 1'b1);
+  endtask
+
+  // ==========================================================================
+  // Serial register access
+  // ==========================================================================
+  logic [31:0] tdr_rdata;
+  logic tdr_error;
+  int tdr_cycle;
+
+  // The command fields are given one cycle ahead of the request, as the
+  // serial side holds them, and the request is held until the grant.
+  task automatic tdr_access(input logic write, input logic [11:0] addr, input logic [31:0] data);
+    @(posedge clk);
+    #1;
+    tdr_write = write;
+    tdr_addr  = addr[11:2];
+    tdr_wdata = data;
+    @(posedge clk);
+    #1;
+    tdr_req = 1'b1;
+    forever begin
+      @(negedge clk);
+      if (tdr_grant) break;
+    end
+    tdr_cycle = cycle;
+    tdr_rdata = bus_rdata;
+    tdr_error = bus_err;
+    check("no pslverr for a serial access", pslverr, 1'b0);
+    check("serial access uses all strobes", bus_strb, 4'hF);
+    @(posedge clk);
+    #1;
+    tdr_req = 1'b0;
+  endtask
+
+  task automatic test_tdr();
+    tdr_access(1'b0, 12'h000, 32'h0);
+    check("serial ID read", tdr_rdata, ID_EXPECT);
+    check("serial ID read error", tdr_error, 1'b0);
+    tdr_access(1'b1, 12'h03C, 32'hFFFF_1234);
+    check("serial SEED write error", tdr_error, 1'b0);
+    check("serial SEED write", cfg_seed, 16'h1234);
+    tdr_access(1'b0, 12'h03C, 32'h0);
+    check("serial SEED read", tdr_rdata, 32'h0000_1234);
+    tdr_access(1'b1, 12'h0B0, 32'h0);
+    check("serial unmapped write error", tdr_error, 1'b1);
+    tdr_access(1'b1, 12'h000, 32'h0);
+    check("serial read-only write error", tdr_error, 1'b1);
+    st_busy = 1'b1;
+    tdr_access(1'b1, 12'h184, 32'h0000_0040);
+    check("serial TR_BASE write while busy error", tdr_error, 1'b1);
+    st_busy = 1'b0;
+
+    // an APB access phase wins and the serial access follows in the next cycle
+    fork
+      apb_read(12'h03C);
+      tdr_access(1'b1, 12'h03C, 32'h0000_0001);
+    join
+    check("APB read before the serial write", read_data, 32'h0000_1234);
+    check("serial access one cycle after the APB access", tdr_cycle, access_cycle + 1);
+    check("serial SEED restore", cfg_seed, 16'h0001);
+    expect_read("SEED after serial write", 12'h03C, 32'h1);
+  endtask
+
   task automatic test_reset_again();
     // a second reset restores configuration and order file
     expect_write("PAUSE1 before reset", 12'h024, 32'h77, 4'hF, 1'b0);
@@ -847,6 +1116,11 @@ module tb_regs;
     test_fifo_view();
     test_status();
     test_blocked();
+    test_counters();
+    test_count_clear();
+    test_misr();
+    test_transparent_regs();
+    test_tdr();
     test_reset_again();
     idle(2);
     $display("tb_regs: %0d checks, %0d errors", checks, errors);
