@@ -72,8 +72,11 @@ module ast_collar_chk #(
   a_read_data_passes :
   assert property (disable iff (1'b0) func_rdata == mem_rdata);
 
+  // Sampled at the falling clock edge: from a random start state the simulator
+  // only applies a reset that was already low at time 0 at the first rising
+  // edge, where real flops would have been cleared by the reset level.
   a_reset_is_bypass :
-  assert property (disable iff (1'b0) !rst_n |-> !test_sel_q);
+  assert property (@(negedge clk) disable iff (1'b0) !rst_n |-> !test_sel_q);
 
   // ==========================================================================
   // Test mode

@@ -9,6 +9,7 @@ module sram_model #(
     parameter integer CMUX  = 1
 ) (
     input  logic        clk,
+    input  logic        active,
     input  logic        req,
     input  logic        we,
     input  logic [15:0] addr,
@@ -242,7 +243,9 @@ module sram_model #(
     end
     pipe_valid[1] <= 1'b0;
 
-    if (req === 1'b1) begin
+    if (!active) begin
+      // before the block has seen a clock edge in reset
+    end else if (req === 1'b1) begin
       if (addr >= WORDS) begin
         errors++;
         $error("sram_model %m: address %0h beyond %0d words", addr, WORDS);

@@ -80,6 +80,14 @@ module tb_top #(
   wire              done;
   wire              pass;
 
+  // An asynchronous reset that is already low at time 0 gives the simulator no
+  // event, so from a random start state the block's flops are only cleared at
+  // the first clock edge in reset. The SRAM models ignore that edge, as real
+  // flops would already be cleared by the reset level.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   logic             psel = 1'b0;
   logic             penable = 1'b0;
   logic             pwrite = 1'b0;
@@ -310,7 +318,8 @@ module tb_top #(
           .LAT  (port_lat(p)),
           .CMUX (port_cmux(p))
       ) u_sram (
-          .clk  (clk),
+          .clk   (clk),
+          .active(reset_seen),
           .req  (mem_req[p]),
           .we   (mem_we[p]),
           .addr (mem_addr[p*AW+:AW]),
@@ -1586,9 +1595,16 @@ module tb_top #(
     logic [31:0] bits[3];
     logic [31:0] pos_lo;
     logic [31:0] pos_hi;
+    int          remaining;
+    // Over the TDR a status read after the last pop can fall inside the rerun it starts, so the
+    // first count is used. No record is pushed while the run waits.
+    remaining = -1;
     forever begin
-      apb_read(AST_REG_STATUS, status);
-      if (status[20:16] == 0) break;
+      if (remaining < 0 || !bus_via_tdr) begin
+        apb_read(AST_REG_STATUS, status);
+        remaining = status[20:16];
+      end
+      if (remaining == 0) break;
       apb_read(AST_REG_FAIL_INFO, info);
       apb_read(AST_REG_FAIL_ADDR, address);
       apb_read(AST_REG_FAIL_BITS0, bits[0]);
@@ -1618,6 +1634,7 @@ module tb_top #(
            }
            ));
       apb_write(AST_REG_FAIL_POP, 32'h1);
+      remaining--;
     end
   endtask
 
@@ -1829,6 +1846,7 @@ module tb_top #(
   endtask
 
   `include "tb_top_features.svh"
+  `include "tb_top_runctl.svh"
 
   // --------------------------------------------------------------------------
   // Test selection
@@ -1874,6 +1892,7 @@ module tb_top #(
       else if (test_name == "random_init") test_random_init();
       else if (test_name == "bypass") test_bypass();
       else if (is_feature_test(test_name)) run_feature_test(test_name);
+      else if (is_runctl_test(test_name)) run_runctl_test(test_name);
       else $fatal(1, "unknown test %s", test_name);
     end else begin
       $fatal(1, "neither +test nor +case given");

@@ -170,36 +170,37 @@ TOP_TESTS                    += tr_reset
 TOP_CLUSTER_tr_reset         =  1
 TOP_ARGS_tr_reset            =  +test=tr_reset
 
-# serial register: tester flow at several tck to clk ratios, stop-on-fail reruns
-# (rerun-and-skip only with the fast tck, where status polling keeps up with a rerun)
-TOP_TESTS                    += tdr_flow_23
-TOP_CLUSTER_tdr_flow_23      =  0
-TOP_ARGS_tdr_flow_23         =  +case=dv/tests/cases/a4_stuckcol_stop +tdr +tck_half=23
-
+# serial register: tester flow through the TDR only at four tck periods (6, 14, 46 and 122
+# against a clk period of 10), each on a loaded program with stop-on-fail and rerun-and-skip reruns
 TOP_TESTS                    += tdr_flow_3
 TOP_CLUSTER_tdr_flow_3       =  0
-TOP_ARGS_tdr_flow_3          =  +case=dv/tests/cases/a4_stuckcol_rerun +tdr +tck_half=3
+TOP_ARGS_tdr_flow_3          =  +test=tdr_flow_3 +tck_half=3
 
 TOP_TESTS                    += tdr_flow_7
 TOP_CLUSTER_tdr_flow_7       =  0
-TOP_ARGS_tdr_flow_7          =  +case=dv/tests/cases/a4_stuckcol_stop +tdr +tck_half=7
+TOP_ARGS_tdr_flow_7          =  +test=tdr_flow_7 +tck_half=7
+
+TOP_TESTS                    += tdr_flow_23
+TOP_CLUSTER_tdr_flow_23      =  0
+TOP_ARGS_tdr_flow_23         =  +test=tdr_flow_23 +tck_half=23
 
 TOP_TESTS                    += tdr_flow_61
 TOP_CLUSTER_tdr_flow_61      =  0
-TOP_ARGS_tdr_flow_61         =  +case=dv/tests/cases/a4_stuckcol_stop +tdr +tck_half=61
+TOP_ARGS_tdr_flow_61         =  +test=tdr_flow_61 +tck_half=61
 
 # serial register: resets, overrun, meeting accesses and review rows
+# (the overrun needs a tck period of 6 or less, tdr_meet a period that moves the phase to clk)
 TOP_TESTS                    += tdr_resets
 TOP_CLUSTER_tdr_resets       =  0
 TOP_ARGS_tdr_resets          =  +test=tdr_resets
 
 TOP_TESTS                    += tdr_overrun
 TOP_CLUSTER_tdr_overrun      =  0
-TOP_ARGS_tdr_overrun         =  +test=tdr_overrun +tck_half=1
+TOP_ARGS_tdr_overrun         =  +test=tdr_overrun +tck_half=3
 
 TOP_TESTS                    += tdr_meet
 TOP_CLUSTER_tdr_meet         =  0
-TOP_ARGS_tdr_meet            =  +test=tdr_meet +tck_half=25
+TOP_ARGS_tdr_meet            =  +test=tdr_meet +tck_half=23
 
 TOP_TESTS                    += dr7
 TOP_CLUSTER_dr7              =  7
@@ -212,3 +213,37 @@ TOP_ARGS_dr8                 =  +test=dr8 +tck_half=7
 TOP_TESTS                    += dr9
 TOP_CLUSTER_dr9              =  0
 TOP_ARGS_dr9                 =  +test=dr9
+
+# stop-on-fail: CONTINUE written while the fail FIFO is full
+TOP_TESTS                    += continue_full
+TOP_CLUSTER_continue_full    =  0
+TOP_ARGS_continue_full       =  +test=continue_full +runctl_case=dv/tests/cases/a4_stuckcol_stop
+
+TOP_TESTS                    += continue_full_mix8
+TOP_CLUSTER_continue_full_mix8 = 4
+TOP_ARGS_continue_full_mix8  =  +test=continue_full +runctl_case=dv/tests/cases/mix8_allports_stop
+
+# random start state of the design's registers, two seeds each
+TOP_TESTS                    += por_1_rstart_1
+TOP_CLUSTER_por_1_rstart_1   =  1
+TOP_ARGS_por_1_rstart_1      =  +test=por_1 +random_start $(call SIM_RANDOM_INIT,1)
+
+TOP_TESTS                    += por_1_rstart_2
+TOP_CLUSTER_por_1_rstart_2   =  1
+TOP_ARGS_por_1_rstart_2      =  +test=por_1 +random_start $(call SIM_RANDOM_INIT,2)
+
+TOP_TESTS                    += por_4_rstart_1
+TOP_CLUSTER_por_4_rstart_1   =  4
+TOP_ARGS_por_4_rstart_1      =  +test=por_4 +random_start $(call SIM_RANDOM_INIT,1)
+
+TOP_TESTS                    += por_4_rstart_2
+TOP_CLUSTER_por_4_rstart_2   =  4
+TOP_ARGS_por_4_rstart_2      =  +test=por_4 +random_start $(call SIM_RANDOM_INIT,2)
+
+TOP_TESTS                    += saf_rstart_1
+TOP_CLUSTER_saf_rstart_1     =  0
+TOP_ARGS_saf_rstart_1        =  +case=dv/tests/cases/a4_marchc_saf +random_start $(call SIM_RANDOM_INIT,1)
+
+TOP_TESTS                    += saf_rstart_2
+TOP_CLUSTER_saf_rstart_2     =  0
+TOP_ARGS_saf_rstart_2        =  +case=dv/tests/cases/a4_marchc_saf +random_start $(call SIM_RANDOM_INIT,2)
