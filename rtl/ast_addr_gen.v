@@ -82,6 +82,7 @@ module ast_addr_gen (
     input [SRC_W-1:0] src;
     integer bit_index;
     begin
+      ca_map = {AST_ADDR_W{1'b0}};
       for (bit_index = 0; bit_index < AST_ADDR_W; bit_index = bit_index + 1)
       ca_map[bit_index] = cells[src[bit_index*SEL_W+:SEL_W]];
     end

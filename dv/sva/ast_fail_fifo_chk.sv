@@ -6,6 +6,7 @@ module ast_fail_fifo_chk (
     clk,
     rst_n,
     fail_ports_ks,
+    tag_num_ks,
     run_mode,
     run_start,
     pass_start,
@@ -34,6 +35,7 @@ module ast_fail_fifo_chk (
   input logic clk;
   input logic rst_n;
   input logic [AST_MAX_PORTS-1:0] fail_ports_ks;
+  input logic [AST_OPNUM_W-1:0] tag_num_ks;
   input logic [1:0] run_mode;
   input logic run_start;
   input logic pass_start;
@@ -93,6 +95,19 @@ module ast_fail_fifo_chk (
 
   a_stored_eligible :
   assert property ((stored & ~eligible) == '0);
+
+  // The FIFO compares with SKIP a cycle early. Here the stage K position is
+  // compared with SKIP directly, so a wrong stage C tag or SKIP edge shows.
+  logic [AST_MAX_PORTS-1:0] at_skip;
+
+  always_comb begin
+    for (int port = 0; port < AST_MAX_PORTS; port++) begin
+      at_skip[port] = {tag_num_ks, port[AST_PORT_W-1:0]} >= skip_pos;
+    end
+  end
+
+  a_eligible_at_skip :
+  assert property (eligible == (fail_ports_ks & at_skip));
 
   // stored ports are the lowest eligible ones
   wire [AST_MAX_PORTS-1:0] unstored = eligible & ~stored;
@@ -196,6 +211,7 @@ bind ast_fail_fifo ast_fail_fifo_chk u_fail_fifo_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .fail_ports_ks  (fail_ports_ks),
+    .tag_num_ks     (tag_num_ks),
     .run_mode       (run_mode),
     .run_start      (run_start),
     .pass_start     (pass_start),

@@ -242,13 +242,6 @@ module tb_addr_gen;
   // load cycle, with random values elsewhere, to hold the design to the
   // one-cycle setup of the contract.
   task automatic drive(int index);
-    int group_seg = -1;
-    for (int k = index; k < plan.size(); k++) begin
-      if (plan[k].load) begin
-        group_seg = plan[k].seg;
-        break;
-      end
-    end
     load = plan[index].load;
     step = plan[index].step;
     if (index + 1 < plan.size() && plan[index+1].load) begin
@@ -264,7 +257,7 @@ module tb_addr_gen;
       nxt_down  = 1'($urandom);
       nxt_i     = 5'($urandom);
     end
-    if (group_seg >= 0 && (index + 1 < plan.size()) && plan[index+1].load) begin
+    if (index + 1 < plan.size() && plan[index+1].load) begin
       set_geometry(segs[plan[index+1].seg]);
     end
   endtask
@@ -287,6 +280,7 @@ module tb_addr_gen;
   seq_t expected;
   int   position;
   int   active_seg;
+  bit   full_run;
 
   initial begin
     if (!$value$plusargs("seed=%d", position)) position = 1;
@@ -300,6 +294,13 @@ module tb_addr_gen;
     geo_rows = 17'd4;
     geo_cmux_log2 = 3'd2;
     geo_abits = 5'd4;
+
+    // The default run covers every order in both directions on every geometry
+    // below, column mux 1 to 32, power-of-two and other row counts, and every
+    // i of the 2^i order up to 15 on the 65,536-word geometries. Those two run
+    // back to back with one op per address. +full adds random op counts and
+    // stalls on 65,536 words and on 40,960 words (1,280 rows, A = 16).
+    full_run = $test$plusargs("full");
 
     // geometries, power-of-two and other row counts
     add_group(16, 2, 1'b0);
@@ -315,6 +316,11 @@ module tb_addr_gen;
     add_group(1536, 2, 1'b0);
     add_group(4096, 3, 1'b0);
     add_group(65536, 5, 1'b1);
+    add_group(65536, 0, 1'b1);
+    if (full_run) begin
+      add_group(65536, 5, 1'b0);
+      add_group(40960, 3, 1'b0);
+    end
     add_cut(64, 3, 5, 1'b1, 0);
     add_cut(64, 3, 2, 1'b0, 0);
     add_cut(64, 3, 3, 1'b1, 4);
@@ -363,7 +369,8 @@ module tb_addr_gen;
       drive(k);
     end
 
-    $display("segments %0d, full elements %0d, checks %0d", segments_done, full_elements, checks);
+    $display("%s run: segments %0d, full elements %0d, checks %0d", full_run ? "full" : "default",
+             segments_done, full_elements, checks);
     if (segments_done != segs.size()) begin
       errors++;
       $error("only %0d of %0d segments ran", segments_done, segs.size());

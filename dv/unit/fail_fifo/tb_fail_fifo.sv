@@ -38,6 +38,7 @@ module tb_fail_fifo;
   logic [3:0] tag_loop0_ks = '0;
   logic [4:0] tag_loop1_ks = '0;
   logic [NUM_W-1:0] tag_num_ks = '0;
+  logic [NUM_W-1:0] tag_num_cs = '0;
   logic [1:0] run_mode = MODE_NORMAL;
   logic run_start = 1'b0;
   logic pass_start = 1'b0;
@@ -64,6 +65,15 @@ module tb_fail_fifo;
   logic resume_valid;
   logic [PORTS-1:0] stored_ports_fs;
 
+  // stage C record, moved to stage K at every edge
+  logic [PORTS-1:0] next_ports = '0;
+  logic [PORTS*DATA_W-1:0] next_bits = '0;
+  logic [15:0] next_addr = '0;
+  logic [3:0] next_entry = '0;
+  logic [2:0] next_index = '0;
+  logic [3:0] next_loop0 = '0;
+  logic [4:0] next_loop1 = '0;
+
   always #5 clk = ~clk;
 
   ast_fail_fifo dut (
@@ -77,6 +87,7 @@ module tb_fail_fifo;
       .tag_loop0_ks   (tag_loop0_ks),
       .tag_loop1_ks   (tag_loop1_ks),
       .tag_num_ks     (tag_num_ks),
+      .tag_num_cs     (tag_num_cs),
       .run_mode       (run_mode),
       .run_start      (run_start),
       .pass_start     (pass_start),
@@ -302,7 +313,15 @@ module tb_fail_fifo;
     ref_edge();
     #1;
     check_outputs();
-    fail_ports_ks = '0;
+    fail_ports_ks = next_ports;
+    fail_bits_ks  = next_bits;
+    tag_addr_ks   = next_addr;
+    tag_entry_ks  = next_entry;
+    tag_index_ks  = next_index;
+    tag_loop0_ks  = next_loop0;
+    tag_loop1_ks  = next_loop1;
+    tag_num_ks    = tag_num_cs;
+    next_ports    = '0;
     run_start     = 1'b0;
     pass_start    = 1'b0;
     pass_rerun    = 1'b0;
@@ -315,17 +334,24 @@ module tb_fail_fifo;
   // ==========================================================================
   logic [NUM_W-1:0] op_num;
 
-  task automatic put_records(logic [PORTS-1:0] ports, logic [NUM_W-1:0] num);
-    fail_ports_ks = ports;
-    tag_num_ks    = num;
-    tag_addr_ks   = $urandom();
-    tag_entry_ks  = $urandom();
-    tag_index_ks  = $urandom();
-    tag_loop0_ks  = $urandom();
-    tag_loop1_ks  = $urandom();
+  // records of the next cycle, at stage C during this one
+  task automatic stage_records(logic [PORTS-1:0] ports, logic [NUM_W-1:0] num);
+    next_ports = ports;
+    tag_num_cs = num;
+    next_addr  = $urandom();
+    next_entry = $urandom();
+    next_index = $urandom();
+    next_loop0 = $urandom();
+    next_loop1 = $urandom();
     for (int port = 0; port < PORTS; port++) begin
-      fail_bits_ks[port*DATA_W+:DATA_W] = {$urandom(), $urandom(), $urandom()};
+      next_bits[port*DATA_W+:DATA_W] = {$urandom(), $urandom(), $urandom()};
     end
+  endtask
+
+  // records at stage K in the coming cycle, after a quiet cycle at stage C
+  task automatic put_records(logic [PORTS-1:0] ports, logic [NUM_W-1:0] num);
+    stage_records(ports, num);
+    step();
   endtask
 
   task automatic new_run(logic [1:0] mode);
@@ -369,8 +395,8 @@ module tb_fail_fifo;
     op_num++;
 
     // a pop frees a slot, but the block holds
-    pop = 1'b1;
     put_records(8'h10, op_num);
+    pop = 1'b1;
     step();
     expect_equal("after overflow: stored", stored_ports_fs, 8'h00);
     expect_equal("after overflow: count", fifo_count, DEPTH - 1);
@@ -454,6 +480,84 @@ module tb_fail_fifo;
     drain();
   endtask
 
+  // records at stage C across an edge that changes SKIP are judged with the
+  // new SKIP
+  task automatic directed_early_compare();
+    new_run(MODE_STOP);
+    drain();
+
+    // rerun raises SKIP from 0 to op 6
+    resume_set = 1'b1;
+    resume_op  = 40'd6;
+    step();
+    stage_records(8'h0F, 40'd5);
+    pass_start = 1'b1;
+    pass_rerun = 1'b1;
+    step();
+    stage_records(8'h0F, 40'd6);
+    step();
+    expect_equal("rerun edge: below new skip", stored_ports_fs, 8'h00);
+    step();
+    expect_equal("rerun edge: at new skip", stored_ports_fs, 8'h0F);
+    drain();
+
+    // rerun lowers SKIP from op 6 to op 3
+    resume_set = 1'b1;
+    resume_op  = 40'd3;
+    step();
+    stage_records(8'h30, 40'd4);
+    pass_start = 1'b1;
+    pass_rerun = 1'b1;
+    step();
+    step();
+    expect_equal("rerun edge: above new skip", stored_ports_fs, 8'h30);
+    drain();
+
+    // a new group clears SKIP
+    stage_records(8'hC0, 40'd1);
+    pass_start = 1'b1;
+    step();
+    step();
+    expect_equal("group edge: skip cleared", stored_ports_fs, 8'hC0);
+    drain();
+
+    // a new run clears SKIP, here without a pass_start as at a start edge
+    resume_set = 1'b1;
+    resume_op  = 40'd8;
+    step();
+    pass_start = 1'b1;
+    pass_rerun = 1'b1;
+    step();
+    drain();
+    expect_equal("run edge: skip before", skip_pos, {40'd8, 3'd0});
+    stage_records(8'h03, 40'd0);
+    run_start = 1'b1;
+    step();
+    step();
+    expect_equal("run edge: skip cleared", stored_ports_fs, 8'h03);
+    drain();
+
+    // rerun to a SKIP with a port part, op equal at the edge
+    run_mode   = MODE_RERUN;
+    pass_start = 1'b1;
+    step();
+    fill_to(DEPTH - 3);
+    put_records(8'hFF, 40'd4);
+    step();
+    expect_equal("port edge: resume", resume_pos, {40'd4, 3'd3});
+    drain();
+    stage_records(8'hFF, 40'd4);
+    pass_start = 1'b1;
+    pass_rerun = 1'b1;
+    step();
+    stage_records(8'hFF, 40'd3);
+    step();
+    expect_equal("port edge: same op", stored_ports_fs, 8'hF8);
+    step();
+    expect_equal("port edge: op below", stored_ports_fs, 8'h00);
+    drain();
+  endtask
+
   // stop_hit is shown before the edge that logs the stopping record
   task automatic directed_stop_hit(logic [1:0] mode);
     new_run(mode);
@@ -496,8 +600,8 @@ module tb_fail_fifo;
   task automatic directed_pop_empty_with_push();
     new_run(MODE_NORMAL);
     drain();
-    pop = 1'b1;
     put_records(8'h06, 40'd1);
+    pop = 1'b1;
     step();
     expect_equal("pop empty: count", fifo_count, 5'd2);
     expect_equal("pop empty: head port", head_port, 3'd1);
@@ -515,6 +619,7 @@ module tb_fail_fifo;
     logic [1:0] next_mode;
     logic new_pass;
     logic new_run_now;
+    logic rerun_now;
 
     mode = $urandom_range(2);
     new_run(mode);
@@ -523,8 +628,6 @@ module tb_fail_fifo;
     pass_left    = $urandom_range(400, 20);
 
     for (int cycle = 0; cycle < cycles; cycle++) begin
-      if ($urandom_range(99) < fail_percent) put_records($urandom(), op_num);
-      op_num = op_num + $urandom_range(2, 1);
       if ($urandom_range(99) < pop_percent) pop = 1'b1;
       if ($urandom_range(99) < 2) begin
         resume_set = 1'b1;
@@ -533,27 +636,40 @@ module tb_fail_fifo;
 
       // a stopped pass is rerun early, as the sequencer would after CONTINUE
       pass_left--;
-      new_pass    = (pass_left == 0) || (ref_stopped && $urandom_range(7) == 0);
+      new_pass = (pass_left == 0) || (ref_stopped && $urandom_range(7) == 0);
       new_run_now = new_pass && $urandom_range(15) == 0;
-      next_mode   = $urandom_range(2);
+      rerun_now   = new_pass && !new_run_now && mode != MODE_NORMAL && ref_resume_valid &&
+          $urandom_range(3) != 0;
+      next_mode = $urandom_range(2);
+
+      // the sequencer gives run_start alone, and pass_start at the grant
       if (new_pass) begin
-        pass_start = 1'b1;
-        pass_rerun = !new_run_now && mode != MODE_NORMAL && ref_resume_valid &&
-            $urandom_range(3) != 0;
-        run_start = new_run_now;
+        pass_start   = !new_run_now || $urandom_range(1) == 0;
+        pass_rerun   = rerun_now;
+        run_start    = new_run_now;
+        pass_left    = $urandom_range(400, 20);
+        fail_percent = $urandom_range(60, 5);
+        pop_percent  = $urandom_range(90, 10);
+        op_num       = '0;
       end
+
+      // A rerun sometimes numbers its ops from just below RESUME, so the
+      // first records of the pass sit on the SKIP boundary while SKIP changes.
+      if (rerun_now && $urandom_range(1) == 0) begin
+        op_num = ref_resume[42:3] - $urandom_range(2);
+        if (ref_resume[42:3] < 3) op_num = '0;
+      end
+
+      // the next cycle's records are known one cycle ahead
+      if ($urandom_range(99) < fail_percent) stage_records($urandom(), op_num);
+      else tag_num_cs = op_num;
+      op_num = op_num + $urandom_range(2, 1);
 
       step();
 
       if (new_run_now) begin
         mode     = next_mode;
         run_mode = mode;
-      end
-      if (new_pass) begin
-        op_num       = '0;
-        pass_left    = $urandom_range(400, 20);
-        fail_percent = $urandom_range(60, 5);
-        pop_percent  = $urandom_range(90, 10);
       end
     end
   endtask
@@ -576,6 +692,7 @@ module tb_fail_fifo;
     end
     directed_skip();
     directed_skip_port();
+    directed_early_compare();
     directed_pop_empty_with_push();
     for (int mode = 0; mode < 3; mode++) directed_stop_hit(mode[1:0]);
 

@@ -83,6 +83,30 @@ module tb_prog_check;
       .transp_ok  (transp_one)
   );
 
+  // eight words in four rows, address width 3
+  logic [3:0] err_eight;
+  logic rerun_eight;
+  logic transp_eight;
+
+  ast_prog_check #(
+      .NUM_PORTS (AST_TR8_PORTS),
+      .PORT_WORDS(AST_TR8_WORDS),
+      .PORT_CMUX (AST_TR8_CMUX),
+      .PORT_GROUP(AST_TR8_GROUP)
+  ) u_dut_eight (
+      .order      (order),
+      .loop0_first(loop0_first),
+      .loop0_count(loop0_count),
+      .loop1_first(loop1_first),
+      .loop1_count(loop1_count),
+      .pause0     (pause0),
+      .pause1     (pause1),
+      .port_en    (port_en),
+      .err_base   (err_eight),
+      .rerun_ok   (rerun_eight),
+      .transp_ok  (transp_eight)
+  );
+
   int errors = 0;
   int checks = 0;
 
@@ -127,6 +151,15 @@ module tb_prog_check;
     if (transp >= 0 && transp_ok !== 1'(transp)) begin
       errors++;
       $error("%s: transp_ok %0b, expected %0d", name, transp_ok, transp);
+    end
+  endtask
+
+  task automatic expect_code_eight(input string name, input int code);
+    #1;
+    checks++;
+    if (err_eight !== 4'(code)) begin
+      errors++;
+      $error("%s on eight words: err_base %0d, expected %0d", name, err_eight, code);
     end
   endtask
 
@@ -312,6 +345,21 @@ module tb_prog_check;
     loop1_count = 5'd4;
     expect_code("order variable reaches 6", AST_ERR_LOOP);
 
+    // background variable outside the loop-0 body is FIRST only
+    reset_config();
+    set_program('{element(0, 0, 0, AST_BG_LOOPVAR), element(4), loop_entry(0, 1), END});
+    loop0_first = 3'd2;
+    loop0_count = 4'd5;
+    expect_code("background variable outside the body, FIRST 2 COUNT 5", 0);
+    set_program('{element(0, 0, 0, AST_BG_LOOPVAR), element(4), element(5), END});
+    loop0_first = 3'd4;
+    loop0_count = 4'd15;
+    expect_code("background variable with no loop, FIRST 4 COUNT 15", 0);
+    set_program('{element(0), element(4, 0, 0, AST_BG_LOOPVAR), loop_entry(0, 1), END});
+    loop0_first = 3'd2;
+    loop0_count = 4'd5;
+    expect_code("background variable inside the body, FIRST 2 COUNT 5", AST_ERR_LOOP);
+
     // PAUSE
     reset_config();
     set_program('{element(0), pause_entry(1), element(2), END});
@@ -351,6 +399,22 @@ module tb_prog_check;
     loop1_first = 5'd2;
     loop1_count = 5'd3;
     expect_code("order variable takes Gray on 12 rows", AST_ERR_ORDER);
+
+    // order variable on eight words (A = 3): only v = 3 is a 2^i order
+    reset_config();
+    set_program('{element(0), element(4, 0, AST_ORD_LOOPVAR), loop_entry(1, 1), END});
+    loop1_first = 5'd0;
+    loop1_count = 5'd3;
+    expect_code_eight("order variable 0 to 2", 0);
+    loop1_count = 5'd0;
+    expect_code_eight("order variable over every address bit", 0);
+    loop1_first = 5'd4;
+    loop1_count = 5'd2;
+    expect_code_eight("order variable 4 to 5", 0);
+    loop1_first = 5'd2;
+    loop1_count = 5'd2;
+    expect_code_eight("order variable 2 to 3", AST_ERR_ORDER);
+    expect_code("order variable 2 to 3", 0);
 
     // lowest code wins
     reset_config();

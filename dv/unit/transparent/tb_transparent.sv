@@ -286,7 +286,30 @@ module tb_transparent;
     cfg_order[n*32+:32] = element(programs[p].index[n], programs[p].down[n], order);
   endfunction
 
-  task automatic run_once();
+  // ==========================================================================
+  // Watchdog
+  // ==========================================================================
+  // Each run is given the longest window the transparent mode allows,
+  // (k+1)*S + 16 cycles, plus the cycles from the start to tr_go and back.
+  localparam int WATCH_MARGIN = 8;
+
+  bit watch_on = 0;
+  int watch_k = 0;
+  longint watch_start = 0;
+  longint watch_limit = 0;
+
+  always @(posedge clk) begin
+    if (watch_on && edge_count - watch_start > watch_limit) begin
+      $fatal(1, "watchdog: run still busy %0d cycles after its start (k %0d, S %0d)",
+             edge_count - watch_start, watch_k, 1 << slice_log2);
+    end
+  end
+
+  task automatic run_once(input int k);
+    watch_k     = k;
+    watch_limit = (k + 1) * (1 << slice_log2) + 16 + WATCH_MARGIN;
+    watch_start = edge_count;
+    watch_on    = 1'b1;
     @(negedge clk);
     run_start = 1'b1;
     @(negedge clk);
@@ -303,6 +326,7 @@ module tb_transparent;
     @(negedge clk);
     tr_go = 1'b0;
     wait (!g_bench[1].tr_busy && !g_bench[2].tr_busy && !g_bench[3].tr_busy);
+    watch_on = 1'b0;
     @(negedge clk);
     test_mode = 1'b0;
     repeat (2) @(negedge clk);
@@ -318,7 +342,7 @@ module tb_transparent;
       g_bench[2].fill(0);
       g_bench[3].fill(0);
     end
-    run_once();
+    run_once(programs[p].k);
     g_bench[1].check_run(label, programs[p].k, order, last_down, faulted);
     g_bench[2].check_run(label, programs[p].k, order, last_down, faulted);
     g_bench[3].check_run(label, programs[p].k, order, last_down, faulted);
