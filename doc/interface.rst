@@ -180,8 +180,9 @@ There are two clocks, ``clk`` and ``tck``, and they are asynchronous. Every
 crossing goes through the synchronizer wrapper ``ast_sync``.
 
 Both resets are asserted asynchronously and released synchronously. ``rst_n``
-is synchronized inside the block, so the clk domain leaves reset at the
-second rising edge of ``clk`` after ``rst_n`` rises. ``trst_n`` is handled the
+is synchronized inside the block. Its synchronizer releases at the second
+rising edge of ``clk`` after ``rst_n`` rises, so the third edge is the first
+at which the clk domain acts. ``trst_n`` is handled the
 same way in the tck domain.
 
 The following table gives what each reset does on its own.
@@ -1061,9 +1062,12 @@ Reset                  Effect on the TDR
                        performed exactly once on the register bus, and its
                        acknowledge is taken normally, which loads RDATA and
                        ERROR and sets VALID.
-``trst_n`` high again  The register acts from the second rising edge of
-                       ``tck`` after ``trst_n`` rises. A command can be issued
-                       at that edge when no earlier command is pending.
+``trst_n`` high again  The reset synchronizer releases at the second rising
+                       edge of ``tck`` after ``trst_n`` rises, and the register
+                       acts from the third. A command can be issued at that
+                       edge when no earlier command is pending. A TAP
+                       controller leaving Test-Logic-Reset needs at least
+                       three edges to reach Capture-DR.
 =====================  =========================================================
 
 The command register has no reset. It is read by the clk side only after a

@@ -13,3 +13,8 @@
 lint_off -rule UNUSEDPARAM -file "*/ast_defs.vh" -match "*"
 lint_off -rule UNUSEDPARAM -file "*/ast_cluster_cfg.vh" -match "*"
 lint_off -rule UNUSEDPARAM -file "*/ast_ca_rules.vh" -match "*"
+
+// The tck-side copy of the clk domain's reset is also read as NOT_READY and
+// CORE_RESET. It is a flop output in the tck domain, so the data use is timed
+// like any other register.
+lint_off -rule SYNCASYNCNET -file "*/ast_reset_sync.v" -match "*u_tdr.u_core_reset.sync_q*"

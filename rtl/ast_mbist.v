@@ -118,7 +118,6 @@ module ast_mbist #(
   // ==========================================================================
   // Serial test data register
   // ==========================================================================
-  wire tdr_rst_n;
   wire tdr_req_toggle;
   wire tdr_cmd_write;
   wire [AST_PADDR_W-1:WORD_LSB] tdr_cmd_addr;
@@ -150,7 +149,6 @@ module ast_mbist #(
       .tdr_update (tdr_update),
       .tdi        (tdi),
       .tdo        (tdo),
-      .tdr_rst_n  (tdr_rst_n),
       .req_toggle (tdr_req_toggle),
       .cmd_write  (tdr_cmd_write),
       .cmd_addr   (tdr_cmd_addr),
@@ -163,7 +161,6 @@ module ast_mbist #(
   ast_tdr_link u_tdr_link (
       .clk       (clk),
       .rst_n     (rst_sync_n),
-      .tdr_rst_n (tdr_rst_n),
       .req_toggle(tdr_req_toggle),
       .cmd_write (tdr_cmd_write),
       .cmd_addr  (tdr_cmd_addr),

@@ -12,7 +12,6 @@ module ast_tdr (
     tdr_update,
     tdi,
     tdo,
-    tdr_rst_n,
     req_toggle,
     cmd_write,
     cmd_addr,
@@ -50,7 +49,6 @@ module ast_tdr (
   input wire tdr_update;
   input wire tdi;
   output wire tdo;
-  output wire tdr_rst_n;
   output wire req_toggle;
   output wire cmd_write;
   output wire [AST_PADDR_W-1:WORD_LSB] cmd_addr;
@@ -62,10 +60,10 @@ module ast_tdr (
   // ==========================================================================
   // Resets
   // ==========================================================================
-  // The handshake flops are reset by either reset, and the clk side does the
-  // same with its own half, so both toggles restart from 0 together. Both
-  // synchronizers assert asynchronously, which keeps the two halves in step
-  // when a reset falls.
+  // The handshake is reset by the clk side's reset only, which reaches both
+  // halves at the same instant, so both toggles restart from 0 together and a
+  // trst_n pulse neither cancels nor repeats an issued command.
+  wire tdr_rst_n;
   wire core_up;
 
   ast_reset_sync u_tck_reset (
@@ -80,7 +78,7 @@ module ast_tdr (
       .rst_sync_n(core_up)
   );
 
-  wire link_rst_n = tdr_rst_n & core_up;
+  wire link_rst_n = core_up;
 
   // ==========================================================================
   // Handshake
@@ -99,12 +97,22 @@ module ast_tdr (
   reg [CMD_W-1:0] cmd_q;
   reg [TDR_W-1:0] shift_q;
 
+  // An acknowledge that arrives while trst_n holds the result flops is kept
+  // pending and taken one edge after they act again, so its RDATA and VALID
+  // are not lost. The flag is a flop to keep the reset net out of the logic.
+  reg tdr_up_q;
+
+  always @(posedge tck or negedge tdr_rst_n) begin
+    if (!tdr_rst_n) tdr_up_q <= 1'b0;
+    else tdr_up_q <= 1'b1;
+  end
+
   // NOT_READY follows the registered pending flag, so a capture at the edge
   // where the acknowledge arrives shows the command still pending rather than
   // ready with a stale VALID.
   wire pending = req_q ^ ack_sync;
   wire not_ready = ~core_up | pending_q;
-  wire complete = pending_q & ~pending;
+  wire complete = pending_q & ~pending & tdr_up_q;
 
   wire capture = tdr_sel & tdr_capture;
   wire shift = tdr_sel & tdr_shift;
@@ -112,6 +120,7 @@ module ast_tdr (
   wire command = update & shift_q[CMD_ISSUE_BIT];
   wire issue = command & ~not_ready;
   wire drop = command & not_ready;
+  wire pending_next = pending | issue | (pending_q & ~tdr_up_q);
 
   always @(posedge tck or negedge link_rst_n) begin
     if (!link_rst_n) begin
@@ -119,7 +128,7 @@ module ast_tdr (
       pending_q <= 1'b0;
     end else begin
       if (issue) req_q <= ~req_q;
-      pending_q <= pending | issue;
+      pending_q <= pending_next;
     end
   end
 

@@ -5,7 +5,6 @@
 module ast_tdr_link (
     clk,
     rst_n,
-    tdr_rst_n,
     req_toggle,
     cmd_write,
     cmd_addr,
@@ -31,7 +30,6 @@ module ast_tdr_link (
 
   input wire clk;
   input wire rst_n;
-  input wire tdr_rst_n;
   input wire req_toggle;
   input wire cmd_write;
   input wire [AST_PADDR_W-1:WORD_LSB] cmd_addr;
@@ -51,62 +49,35 @@ module ast_tdr_link (
   input wire bus_err;
 
   // ==========================================================================
-  // Resets
-  // ==========================================================================
-  // The handshake half is also reset by the tck side's reset, so a request
-  // toggle cleared by trst_n is never taken as a new command. Both resets
-  // enter one synchronizer, so every handshake flop has a single clk-domain
-  // reset, released two edges after both are high and never before rst_n.
-  wire link_rst_n;
-
-  ast_reset_sync u_link_reset (
-      .clk       (clk),
-      .rst_n     (rst_n & tdr_rst_n),
-      .rst_sync_n(link_rst_n)
-  );
-
-  // ==========================================================================
   // Request detection
   // ==========================================================================
+  // The handshake half is reset by rst_n only. The tck side clears its half
+  // from the same reset at the same instant, and trst_n leaves both alone.
   wire req_sync;
 
   ast_sync u_req_sync (
       .clk  (clk),
-      .rst_n(link_rst_n),
+      .rst_n(rst_n),
       .d    (req_toggle),
       .q    (req_sync)
   );
 
   reg  seen_q;
-  reg  owed_q;
   reg  ack_q;
   reg  busy_q;
 
   wire take = (req_sync ^ seen_q) & ~busy_q;
 
-  // owed_q marks an access whose acknowledge is still expected by the tck
-  // side. An access taken before trst_n still completes, but its toggle is
-  // not sent into the new handshake.
-  always @(posedge clk or negedge link_rst_n) begin
-    if (!link_rst_n) begin
-      seen_q <= 1'b0;
-      owed_q <= 1'b0;
-      ack_q  <= 1'b0;
-    end else begin
-      if (take) seen_q <= req_sync;
-      if (take) owed_q <= 1'b1;
-      else if (tdr_grant) owed_q <= 1'b0;
-      if (tdr_grant & owed_q) ack_q <= ~ack_q;
-    end
-  end
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      seen_q <= 1'b0;
+      ack_q  <= 1'b0;
       busy_q <= 1'b0;
-    end else if (take) begin
-      busy_q <= 1'b1;
-    end else if (tdr_grant) begin
-      busy_q <= 1'b0;
+    end else begin
+      if (take) seen_q <= req_sync;
+      if (tdr_grant) ack_q <= ~ack_q;
+      if (take) busy_q <= 1'b1;
+      else if (tdr_grant) busy_q <= 1'b0;
     end
   end
 

@@ -16,6 +16,7 @@ module ast_tdr_chk (
     input logic        issue,
     input logic        drop,
     input logic        pending,
+    input logic        pending_q,
     input logic        complete,
     input logic        req_q,
     input logic [42:0] cmd_q,
@@ -49,6 +50,31 @@ module ast_tdr_chk (
   assert property (pending |-> !issue)
   else $error("second request issued before the acknowledge");
 
+  a_issue_toggles_once :
+  assert property (issue |=> $changed(req_q) && pending_q)
+  else $error("issued command did not toggle the request");
+
+  // ==========================================================================
+  // TAP reset
+  // ==========================================================================
+  // trst_n must leave the handshake alone, so an issued command is neither
+  // cancelled nor repeated across the pulse.
+  a_trst_keeps_request :
+  assert property (!tdr_rst_n |=> $stable(req_q))
+  else $error("request toggle changed during trst_n");
+
+  a_trst_keeps_pending :
+  assert property (!tdr_rst_n |=> $stable(pending_q))
+  else $error("pending flag changed during trst_n");
+
+  a_no_issue_in_trst :
+  assert property (!tdr_rst_n |-> !issue && !drop)
+  else $error("command issued or dropped during trst_n");
+
+  a_complete_out_of_trst :
+  assert property (complete |-> tdr_rst_n)
+  else $error("acknowledge taken while the result flops were in reset");
+
   // ==========================================================================
   // Result and sticky bits
   // ==========================================================================
@@ -57,11 +83,11 @@ module ast_tdr_chk (
   else $error("VALID still set after a new command");
 
   a_valid_set_by_complete :
-  assert property (complete && !issue |=> valid_q)
+  assert property (disable iff (!link_rst_n || !tdr_rst_n) complete && !issue |=> valid_q)
   else $error("VALID not set by a completed command");
 
   a_drop_sets_overrun :
-  assert property (drop |=> overrun_q)
+  assert property (disable iff (!link_rst_n || !tdr_rst_n) drop |=> overrun_q)
   else $error("dropped command did not set OVERRUN");
 
   a_update_not_with_shift :
@@ -80,6 +106,10 @@ module ast_tdr_chk (
   cover property (disable iff (!tdr_rst_n) update && !core_up);
   c_complete_and_issue :
   cover property (complete && issue);
+  c_trst_while_pending :
+  cover property (!tdr_rst_n && pending_q);
+  c_ack_during_trst :
+  cover property (!tdr_rst_n && pending_q && !pending);
 
 endmodule
 
@@ -89,12 +119,10 @@ endmodule
 module ast_tdr_link_chk (
     input logic        clk,
     input logic        rst_n,
-    input logic        link_rst_n,
     input logic        req_sync,
     input logic        seen_q,
     input logic        take,
     input logic        busy_q,
-    input logic        owed_q,
     input logic        ack_q,
     input logic        tdr_grant,
     input logic        cmd_write,
@@ -108,50 +136,63 @@ module ast_tdr_link_chk (
   default clocking cb @(posedge clk);
   endclocking
 
+  default disable iff (!rst_n);
+
   // ==========================================================================
   // Crossing
   // ==========================================================================
   // The command from the tck side must not move once its toggle is seen here.
   a_command_stable_after_toggle :
-  assert property (disable iff (!link_rst_n) (req_sync != seen_q) && !take |=> $stable(
-      {cmd_write, cmd_addr, cmd_wdata}
-  ))
+  assert property ((req_sync != seen_q) && !take |=> $stable({cmd_write, cmd_addr, cmd_wdata}))
   else $error("TDR command changed after its request toggle crossed");
 
   a_take_only_new_toggle :
-  assert property (disable iff (!link_rst_n) take |-> req_sync != seen_q)
+  assert property (take |-> req_sync != seen_q)
   else $error("request taken without a new toggle");
 
+  // A toggle that lands before the previous one was taken and acknowledged
+  // would merge two commands into one.
+  a_toggle_meets_idle_side :
+  assert property ($changed(req_sync) |-> $past(req_sync == seen_q && !busy_q))
+  else $error("request toggled again before the previous command was acknowledged");
+
+  a_new_toggle_taken :
+  assert property (req_sync != seen_q |-> take)
+  else $error("new request toggle not taken at once");
+
   a_ack_only_on_grant :
-  assert property (disable iff (!link_rst_n) $changed(ack_q) |-> $past(tdr_grant && owed_q))
+  assert property ($changed(ack_q) |-> $past(tdr_grant && busy_q))
   else $error("acknowledge toggled without a register bus access");
 
-  a_owed_only_while_busy :
-  assert property (disable iff (!link_rst_n) owed_q |-> busy_q)
-  else $error("acknowledge owed with no access in flight");
+  a_grant_only_when_busy :
+  assert property (tdr_grant |-> busy_q)
+  else $error("register bus access with no TDR command");
+
+  // Every taken toggle is owed exactly one access and one acknowledge.
+  a_one_access_per_toggle :
+  assert property (seen_q == (ack_q ^ busy_q))
+  else $error("TDR accesses differ from the commands taken");
 
   // ==========================================================================
   // Register bus request
   // ==========================================================================
   a_request_held :
-  assert property (disable iff (!rst_n) busy_q && !tdr_grant |=> busy_q && $stable(
-      {tdr_write, tdr_addr, tdr_wdata}
-  ))
+  assert property (busy_q && !tdr_grant |=> busy_q && $stable({tdr_write, tdr_addr, tdr_wdata}))
   else $error("TDR bus request dropped or changed before its grant");
 
   a_one_access_per_take :
-  assert property (disable iff (!rst_n) tdr_grant |=> !busy_q)
+  assert property (tdr_grant |=> !busy_q)
   else $error("TDR command accessed the register bus twice");
 
   // An APB access phase follows a setup cycle, so the TDR waits one cycle at most.
   a_grant_within_two :
-  assert property (disable iff (!rst_n) $rose(busy_q) |-> ##[0:1] tdr_grant)
+  assert property ($rose(busy_q) |-> ##[0:1] tdr_grant)
   else $error("TDR request not granted within two cycles");
 
   c_wait_one :
-  cover property (disable iff (!rst_n) $rose(busy_q) && !tdr_grant ##1 tdr_grant);
+  cover property ($rose(busy_q) && !tdr_grant ##1 tdr_grant);
   c_take :
-  cover property (disable iff (!link_rst_n) take);
+  cover property (take);
 
 endmodule
 
@@ -166,6 +207,7 @@ bind ast_tdr ast_tdr_chk u_tdr_chk (
     .issue     (issue),
     .drop      (drop),
     .pending   (pending),
+    .pending_q (pending_q),
     .complete  (complete),
     .req_q     (req_q),
     .cmd_q     (cmd_q),
@@ -176,20 +218,18 @@ bind ast_tdr ast_tdr_chk u_tdr_chk (
 );
 
 bind ast_tdr_link ast_tdr_link_chk u_tdr_link_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .link_rst_n(link_rst_n),
-    .req_sync  (req_sync),
-    .seen_q    (seen_q),
-    .take      (take),
-    .busy_q    (busy_q),
-    .owed_q    (owed_q),
-    .ack_q     (ack_q),
-    .tdr_grant (tdr_grant),
-    .cmd_write (cmd_write),
-    .cmd_addr  (cmd_addr),
-    .cmd_wdata (cmd_wdata),
-    .tdr_write (tdr_write),
-    .tdr_addr  (tdr_addr),
-    .tdr_wdata (tdr_wdata)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .req_sync (req_sync),
+    .seen_q   (seen_q),
+    .take     (take),
+    .busy_q   (busy_q),
+    .ack_q    (ack_q),
+    .tdr_grant(tdr_grant),
+    .cmd_write(cmd_write),
+    .cmd_addr (cmd_addr),
+    .cmd_wdata(cmd_wdata),
+    .tdr_write(tdr_write),
+    .tdr_addr (tdr_addr),
+    .tdr_wdata(tdr_wdata)
 );

@@ -451,16 +451,58 @@
   // Serial test data register driven as a TAP controller would
   // --------------------------------------------------------------------------
   localparam integer TDR_LEN = 44;
+  localparam integer TDR_VALID = 32;
+  localparam integer TDR_NOT_READY = 33;
+  localparam integer TDR_OVERRUN = 34;
+  localparam integer TDR_CORE_RESET = 35;
+  localparam integer TDR_ERROR = 36;
+  localparam integer TDR_CMD = 43;
+  localparam integer CLK_PERIOD = 10;
+  localparam integer CLK_FIRST_RISE = 5;
+
   logic [TDR_LEN-1:0] tdr_captured;
   int                 tdr_overruns = 0;
   int                 tdr_core_resets = 0;
   int                 tdr_poll_limit = 400;
+  int                 tdr_reset_events = 0;
+  bit                 tdr_ready_known = 1'b0;
+  bit                 tdr_only = 1'b0;
+  longint             tdr_update_time = 0;
+  int                 hold_rise_edges[$];
+
+  // a reset on either side sends the tester back to NOT_READY polling
+  always @(negedge rst_n or negedge trst_n) begin
+    tdr_reset_events++;
+    tdr_ready_known = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (tdr_only && psel === 1'b1) fail("APB selected during a flow that must use only the TDR");
+  end
+
+  // Every hold_req rise of port 0 as the index of the edge that raised it. It is taken from the
+  // pin itself, because an rst_n within the cycle drops hold_req before the next edge samples it.
+  always @(posedge hold_req[0]) begin
+    hold_rise_edges.push_back(int'(($time - CLK_FIRST_RISE) / CLK_PERIOD));
+  end
+
+  // clk rises at CLK_FIRST_RISE + CLK_PERIOD * index; an edge at time t itself is not after t
+  function automatic int first_edge_after(input longint t);
+    if (t < CLK_FIRST_RISE) return 0;
+    return int'((t - CLK_FIRST_RISE) / CLK_PERIOD) + 1;
+  endfunction
+
+  function automatic longint edge_time(input int index);
+    return CLK_FIRST_RISE + longint'(CLK_PERIOD) * index;
+  endfunction
 
   task automatic tdr_scan(input logic [TDR_LEN-1:0] value, output logic [TDR_LEN-1:0] captured);
+    int resets_before;
     @(negedge tck);
     tdr_sel     = 1'b1;
     tdr_capture = 1'b1;
     @(negedge tck);
+    resets_before = tdr_reset_events;
     tdr_capture = 1'b0;
     tdr_shift   = 1'b1;
     for (int i = 0; i < TDR_LEN; i++) begin
@@ -472,12 +514,16 @@
     tdr_shift = 1'b0;
     @(negedge tck);
     tdr_update = 1'b1;
+    @(posedge tck);
+    tdr_update_time = $time;
     @(negedge tck);
     tdr_update = 1'b0;
     tdi = 1'b0;
     tdr_captured = captured;
-    if (captured[34]) tdr_overruns++;
-    if (captured[35]) tdr_core_resets++;
+    if (captured[TDR_OVERRUN]) tdr_overruns++;
+    if (captured[TDR_CORE_RESET]) tdr_core_resets++;
+    if (tdr_reset_events == resets_before)
+      tdr_ready_known = !value[TDR_CMD] && !captured[TDR_NOT_READY];
   endtask
 
   function automatic logic [TDR_LEN-1:0] tdr_command(input bit write, input logic [11:0] address,
@@ -485,10 +531,25 @@
     return {1'b1, write, address[11:2], data};
   endfunction
 
+  // status scans with CMD 0 until the clk side is ready for a command
+  task automatic tdr_wait_ready(output logic [TDR_LEN-1:0] result);
+    for (int i = 0; i < tdr_poll_limit; i++) begin
+      tdr_scan('0, result);
+      if (!result[TDR_NOT_READY]) return;
+    end
+    fail($sformatf("TDR: NOT_READY still high after %0d status scans (last %011h)",
+                   tdr_poll_limit, result));
+  endtask
+
+  // A dropped command leaves the VALID of the one before it, so OVERRUN is checked first.
   task automatic tdr_wait_valid(output logic [TDR_LEN-1:0] result);
     for (int i = 0; i < tdr_poll_limit; i++) begin
       tdr_scan('0, result);
-      if (result[32] && !result[33]) return;
+      if (result[TDR_OVERRUN]) begin
+        fail($sformatf("TDR: command dropped at Update-DR, OVERRUN in %011h", result));
+        return;
+      end
+      if (result[TDR_VALID] && !result[TDR_NOT_READY]) return;
     end
     fail($sformatf("TDR: no completed command after %0d status scans (last %011h)", tdr_poll_limit,
                    result));
@@ -497,10 +558,11 @@
   task automatic tdr_access(input bit write, input logic [11:0] address, input logic [31:0] data,
                             output logic [31:0] read_data, output logic error);
     logic [TDR_LEN-1:0] result;
+    if (!tdr_ready_known) tdr_wait_ready(result);
     tdr_scan(tdr_command(write, address, data), result);
     tdr_wait_valid(result);
     read_data = result[31:0];
-    error = result[36];
+    error = result[TDR_ERROR];
   endtask
 
   task automatic tdr_write(input logic [11:0] address, input logic [31:0] data);
@@ -516,82 +578,234 @@
     check(error === 1'b0, $sformatf("TDR read %03h got an error", address));
   endtask
 
-  task automatic tdr_trst();
-    @(negedge tck);
-    trst_n = 1'b0;
-    tdr_sel = 1'b0;
-    tdr_capture = 1'b0;
-    tdr_shift = 1'b0;
-    tdr_update = 1'b0;
-    repeat (2) @(negedge tck);
-    trst_n = 1'b1;
+  // --------------------------------------------------------------------------
+  // Tester flow through the TDR only
+  // --------------------------------------------------------------------------
+  // a loaded program with pauses stopped and continued, then rerun-and-skip reruns
+  task automatic test_tdr_flow(input int half);
+    string paths[2];
+    paths[0] = "dv/tests/cases/a4_pause_stop";
+    paths[1] = "dv/tests/cases/a4_stuckcol_rerun";
+    if (tck_half != half) begin
+      fail($sformatf("tdr_flow_%0d: run with a tck half period of %0d", half, tck_half));
+      return;
+    end
+    bus_via_tdr = 1'b1;
+    tdr_only = 1'b1;
+    foreach (paths[i]) begin
+      $display("tdr_flow_%0d: case %s, tck period %0d, clk period %0d", half, paths[i], 2 * half,
+               CLK_PERIOD);
+      exp_lines.delete();
+      exp_line_numbers.delete();
+      exp_index = 0;
+      case_counters = 1'b0;
+      run_case(paths[i]);
+    end
   endtask
 
-  // each reset alone in the middle of serial traffic
-  task automatic test_tdr_resets();
+  // --------------------------------------------------------------------------
+  // Resets of the TDR
+  // --------------------------------------------------------------------------
+  // Update-DR of a command, then one reset pulled delay time units after its edge
+  task automatic tdr_issue_then_reset(input logic [TDR_LEN-1:0] value, input int delay,
+                                      input bit clk_side, output int first_edge,
+                                      output longint update_time, output longint reset_time);
     logic [TDR_LEN-1:0] result;
-    logic [31:0] value;
-    int          done_before;
-    set_acks(ACK_ALWAYS, 0);
-    reset_block(1'b0, 1);
-    tdr_scan('0, result);
-
-    // rst_n while a command is pending: it is dropped, never replayed
     fork
-      tdr_scan(tdr_command(1'b1, AST_REG_PAUSE1, 32'h55), result);
+      tdr_scan(value, result);
       begin
         wait (tdr_update === 1'b1);
         @(posedge tck);
-        #2 rst_n = 1'b0;
+        update_time = $time;
+        first_edge = first_edge_after(update_time);
+        #(delay);
+        // keep the reset off clk edges, where the reset pin checks would race it
+        if ($time % (CLK_PERIOD / 2) == 0) #1;
+        reset_time = $time;
+        if (clk_side) rst_n = 1'b0;
+        else begin
+          trst_n      = 1'b0;
+          tdr_sel     = 1'b0;
+          tdr_capture = 1'b0;
+          tdr_shift   = 1'b0;
+          tdr_update  = 1'b0;
+        end
       end
     join
-    tdr_scan('0, result);
-    check(result[33], $sformatf("tdr_resets: NOT_READY low while the clk side is in reset (%011h)",
-                               result));
-    @(negedge clk);
-    rst_n = 1'b1;
-    @(posedge clk);
-    @(posedge clk);
-    apb_read(AST_REG_PAUSE1, value);
-    check(value == 32'h1, $sformatf("tdr_resets: PAUSE1 %08h, a dropped command was replayed", value));
-    tdr_scan('0, result);
-    check(result[35], "tdr_resets: CORE_RESET not set after rst_n");
-    tdr_scan('0, result);
-    check(!result[35], "tdr_resets: CORE_RESET not cleared by the capture that showed it");
-    tdr_write(AST_REG_PAUSE1, 32'h66);
-    apb_read(AST_REG_PAUSE1, value);
-    check(value == 32'h66, $sformatf("tdr_resets: PAUSE1 %08h after the next command", value));
+  endtask
 
-    // rst_n after a completed START: no replay starts a second run
-    tdr_write(AST_REG_CTRL, 32'h1);
-    wait_grant(0);
+  // One START per trial with rst_n pulled after its Update-DR. By the handshake timing the clk
+  // side takes a command at clk edge first_edge + 2 at the earliest and first_edge + 3 at the latest.
+  task automatic tdr_rst_trial(input string label, input int delay);
+    logic [TDR_LEN-1:0] result;
+    logic [31:0]        status;
+    int                 first_edge;
+    int                 rises_before;
+    int                 performed;
+    longint             update_time;
+    longint             reset_time;
+    longint             hold_time;
+
+    rises_before = hold_rise_edges.size();
+    if (!tdr_ready_known) tdr_wait_ready(result);
+    tdr_issue_then_reset(tdr_command(1'b1, AST_REG_CTRL, 32'h1), delay, 1'b1, first_edge,
+                         update_time, reset_time);
+
+    // commands during the reset
+    tdr_scan(tdr_command(1'b1, AST_REG_PAUSE1, 32'h5), result);
+    check(result[TDR_NOT_READY] && result[TDR_CORE_RESET], $sformatf(
+          "%s: capture in rst_n shows %011h, expected NOT_READY and CORE_RESET", label, result));
+    tdr_scan('0, result);
+    check(result[TDR_OVERRUN], $sformatf(
+          "%s: command at Update-DR during rst_n did not set OVERRUN (%011h)", label, result));
     @(negedge clk);
-    #1 rst_n = 1'b0;
-    repeat (3) @(negedge clk);
     rst_n = 1'b1;
-    any_hold_seen = 1'b0;
-    @(posedge clk);
-    @(posedge clk);
-    apb_read(AST_REG_STATUS, value);
+    repeat (40) @(posedge clk);
+    performed = hold_rise_edges.size() - rises_before;
+    hold_time = (performed > 0) ? edge_time(hold_rise_edges[rises_before]) : -1;
+
+    // result after the reset
+    tdr_wait_ready(result);
+    check(result[TDR_CORE_RESET], $sformatf(
+          "%s: first capture out of rst_n %011h without CORE_RESET", label, result));
+    if (performed == 0)
+      check(!result[TDR_VALID], $sformatf(
+            "%s: VALID set after a command dropped by rst_n (%011h)", label, result));
+    tdr_scan('0, result);
+    check(!result[TDR_CORE_RESET] && !result[TDR_OVERRUN], $sformatf(
+          "%s: sticky bits not cleared by the capture that showed them (%011h)", label, result));
+
+    // a taken command runs once, an untaken one never
     repeat (200) @(posedge clk);
-    check(!any_hold_seen, "tdr_resets: a TDR START was replayed after rst_n");
-    check(value == 0, $sformatf("tdr_resets: STATUS %08h right after reset", value));
-    tdr_read(AST_REG_STATUS, value);
-    check(value == 0, $sformatf("tdr_resets: TDR STATUS read %08h after reset", value));
+    $display("%s: Update-DR at %0d, first clk edge after it %0d, reset at %0d, START performed %0d time(s)%s",
+             label, update_time, first_edge, reset_time, hold_rise_edges.size() - rises_before,
+             (performed > 0) ? $sformatf(", hold_req rose at edge %0d (%0d)", hold_rise_edges[rises_before], hold_time) : "");
+    check(hold_rise_edges.size() - rises_before == performed, $sformatf(
+          "%s: START performed again after the reset", label));
+    check(performed <= 1, $sformatf("%s: START performed %0d times", label, performed));
+    if (reset_time < edge_time(first_edge + 2))
+      check(performed == 0, $sformatf(
+            "%s: reset at %0d before the earliest take edge %0d (%0d), START still performed",
+            label, reset_time, first_edge + 2, edge_time(first_edge + 2)));
+    if (reset_time > edge_time(first_edge + 3))
+      check(performed == 1, $sformatf(
+            "%s: reset at %0d after the latest take edge %0d (%0d), START never performed",
+            label, reset_time, first_edge + 3, edge_time(first_edge + 3)));
 
-    // rst_n after a completed FAIL_POP, then a command in the first cycle out of reset
-    tdr_write(AST_REG_FAIL_POP, 32'h1);
-    @(negedge clk);
-    #1 rst_n = 1'b0;
-    repeat (3) @(negedge clk);
-    rst_n = 1'b1;
-    @(posedge clk);
-    apb_read(AST_REG_ID, value);
-    check(value[31:16] == AST_ID_TAG, $sformatf("tdr_resets: ID %08h in the first access", value));
-    tdr_read(AST_REG_STATUS, value);
-    check(value == 0, $sformatf("tdr_resets: STATUS %08h after reset", value));
+    tdr_read(AST_REG_STATUS, status);
+    check(status == 0, $sformatf("%s: STATUS %08h after rst_n", label, status));
+    tdr_read(AST_REG_PAUSE1, status);
+    check(status == 32'h1, $sformatf(
+          "%s: PAUSE1 %08h, the command dropped with OVERRUN was performed", label, status));
+  endtask
 
-    // trst_n mid-shift: no command is created
+  // nth rising edge of tck after time t, on the tck grid of a known rising edge before t
+  function automatic longint tck_rise_after(input longint known_rise, input longint t, input int n);
+    longint period;
+    period = 2 * tck_half;
+    return known_rise + period * ((t - known_rise) / period + n);
+  endfunction
+
+  int tdr_trst_before_valid = 0;
+  int tdr_trst_after_valid = 0;
+
+  // One START or PAUSE1 write per trial with trst_n pulled after its Update-DR. The handshake runs
+  // on, so the command reaches the bus once, at clk edge first_edge + 2 or first_edge + 3, and
+  // VALID loads at the third or fourth tck edge after that access. A trst_n that comes after VALID
+  // has loaded clears it again, and the capture then reads 0.
+  task automatic tdr_trst_trial(input string label, input bit start, input int delay);
+    logic [TDR_LEN-1:0] command;
+    logic [TDR_LEN-1:0] completed;
+    logic [TDR_LEN-1:0] result;
+    logic [31:0]        value;
+    logic [31:0]        seen;
+    int                 first_edge;
+    int                 rises_before;
+    int                 done_before;
+    int                 performed;
+    int                 access_first;
+    int                 access_last;
+    longint             update_time;
+    longint             reset_time;
+    longint             valid_first;
+    longint             valid_last;
+    string              zone;
+
+    value = start ? 32'h1 : 32'h00A0_0000 + 32'(delay);
+    command = tdr_command(1'b1, start ? AST_REG_CTRL : AST_REG_PAUSE1, value);
+    completed = '0;
+    completed[TDR_VALID] = 1'b1;
+    rises_before = hold_rise_edges.size();
+    done_before = done_rise_count;
+    if (!tdr_ready_known) tdr_wait_ready(result);
+    tdr_issue_then_reset(command, delay, 1'b0, first_edge, update_time, reset_time);
+    repeat (2) @(negedge tck);
+    trst_n = 1'b1;
+
+    // the register acts from the third tck edge after trst_n rises
+    repeat (2) @(negedge tck);
+
+    // first ready capture after the reset
+    tdr_wait_ready(result);
+    performed = hold_rise_edges.size() - rises_before;
+    access_first = first_edge + 2;
+    access_last = first_edge + 3;
+    if (start && performed > 0) begin
+      access_first = hold_rise_edges[rises_before];
+      access_last = access_first;
+      check(access_first >= first_edge + 2 && access_first <= first_edge + 3, $sformatf(
+            "%s: START reached the bus at edge %0d, expected %0d to %0d", label, access_first,
+            first_edge + 2, first_edge + 3));
+    end
+    valid_first = tck_rise_after(update_time, edge_time(access_first), 3);
+    valid_last = tck_rise_after(update_time, edge_time(access_last), 4);
+    if (reset_time < valid_first) begin
+      zone = "before VALID";
+      tdr_trst_before_valid++;
+      check(result == completed, $sformatf(
+            "%s: capture %011h after trst_n at %0d, expected %011h (VALID loads at %0d at the earliest)",
+            label, result, reset_time, completed, valid_first));
+    end else if (reset_time > valid_last) begin
+      zone = "after VALID";
+      tdr_trst_after_valid++;
+      check(result == '0, $sformatf(
+            "%s: capture %011h after trst_n at %0d, expected 0 (VALID loaded by %0d)", label,
+            result, reset_time, valid_last));
+    end else begin
+      zone = "at VALID";
+      check(result == completed || result == '0, $sformatf(
+            "%s: capture %011h after trst_n at %0d, expected %011h or 0", label, result,
+            reset_time, completed));
+    end
+
+    // performed once, never again
+    if (start) begin
+      if (performed == 1) wait_done_rise(done_before);
+      repeat (200) @(posedge clk);
+      apb_read(AST_REG_STATUS, seen);
+      check(st_done(seen) && st_pass(seen) && st_err(seen) == 0 && !st_busy(seen), $sformatf(
+            "%s: STATUS %08h after the run started across trst_n", label, seen));
+    end else begin
+      apb_read(AST_REG_PAUSE1, seen);
+      check(seen == value, $sformatf("%s: PAUSE1 %08h, expected %08h", label, seen, value));
+      apb_write(AST_REG_PAUSE1, 32'h1);
+      repeat (200) @(posedge clk);
+      apb_read(AST_REG_PAUSE1, seen);
+      check(seen == 32'h1, $sformatf("%s: PAUSE1 %08h, the write was repeated", label, seen));
+    end
+    $display("%s: Update-DR at %0d, reset at %0d, %s (%0d to %0d), hold_req rises %0d, capture %011h",
+             label, update_time, reset_time, zone, valid_first, valid_last,
+             hold_rise_edges.size() - rises_before, result);
+    check(hold_rise_edges.size() - rises_before == (start ? 1 : 0), $sformatf(
+          "%s: hold_req rose %0d times", label, hold_rise_edges.size() - rises_before));
+  endtask
+
+  // trst_n during a shift creates no command
+  task automatic tdr_trst_mid_shift();
+    logic [TDR_LEN-1:0] result;
+    logic [31:0]        value;
+    int                 rises_before;
+    rises_before = hold_rise_edges.size();
     @(negedge tck);
     tdr_sel = 1'b1;
     tdr_capture = 1'b1;
@@ -599,148 +813,217 @@
     tdr_capture = 1'b0;
     tdr_shift = 1'b1;
     for (int i = 0; i < 20; i++) begin
-      tdi = tdr_command(1'b1, AST_REG_PAUSE1, 32'h77) >> i;
+      tdi = tdr_command(1'b1, AST_REG_CTRL, 32'h1) >> (TDR_LEN - 20 + i);
       @(negedge tck);
     end
-    tdr_trst();
-    repeat (10) @(negedge tck);
-    apb_read(AST_REG_PAUSE1, value);
-    check(value == 32'h1, $sformatf("tdr_resets: PAUSE1 %08h after trst_n mid-shift", value));
+    trst_n = 1'b0;
+    tdr_sel = 1'b0;
+    tdr_shift = 1'b0;
+    tdi = 1'b0;
+    repeat (2) @(negedge tck);
+    trst_n = 1'b1;
+    repeat (2) @(negedge tck);
     tdr_scan('0, result);
-    check(!result[34] && !result[32] || result[32], "tdr_resets: status after trst_n");
+    check(result == '0, $sformatf("trst_n mid-shift: capture %011h, expected 0", result));
+    repeat (100) @(posedge clk);
+    check(hold_rise_edges.size() == rises_before, "trst_n mid-shift: a START was created");
     tdr_write(AST_REG_PAUSE1, 32'h88);
-    apb_read(AST_REG_PAUSE1, value);
-    check(value == 32'h88, $sformatf("tdr_resets: PAUSE1 %08h after trst_n then a command", value));
-
-    // trst_n mid-handshake: the command completes on the clk side once
-    tdr_scan(tdr_command(1'b1, AST_REG_PAUSE1, 32'h99), result);
-    tdr_trst();
-    repeat (20) @(negedge tck);
-    apb_read(AST_REG_PAUSE1, value);
-    check(value == 32'h99, $sformatf("tdr_resets: PAUSE1 %08h, a passed command was lost", value));
-    tdr_write(AST_REG_PAUSE0, 32'h21);
-    apb_read(AST_REG_PAUSE0, value);
-    check(value == 32'h21, $sformatf("tdr_resets: PAUSE0 %08h, first command after trst_n", value));
-    tdr_scan('0, result);
-    check(!result[34], "tdr_resets: OVERRUN after trst_n mid-handshake");
-    done_before = done_rise_count;
-    check(!any_hold_seen, "tdr_resets: a hold was raised by a replayed command");
+    tdr_read(AST_REG_PAUSE1, value);
+    check(value == 32'h88, $sformatf("trst_n mid-shift: PAUSE1 %08h after the next command", value));
   endtask
 
-  // read command in a short scan: only CMD, WRITE and ADDR are shifted in
-  task automatic tdr_short_read(input logic [11:0] address);
-    logic [11:0] head;
-    head = {1'b1, 1'b0, address[11:2]};
+  // each reset alone after the Update-DR of a command, at every distance to the take edge
+  task automatic test_tdr_resets();
+    logic [TDR_LEN-1:0] result;
+    logic [31:0]        value;
+    set_acks(ACK_ALWAYS, 0);
+    reset_block(1'b0, 1);
+    tdr_wait_ready(result);
+    tdr_scan('0, result);
+    check(!result[TDR_CORE_RESET], $sformatf("tdr_resets: CORE_RESET still set (%011h)", result));
+
+    for (int delay = 1; delay <= 61; delay += 4)
+      tdr_rst_trial($sformatf("rst_n %0d after Update-DR", delay), delay);
+    for (int delay = 1; delay <= 61; delay++) begin
+      tdr_trst_trial($sformatf("trst_n %0d after START", delay), 1'b1, delay);
+      tdr_trst_trial($sformatf("trst_n %0d after write", delay), 1'b0, delay);
+    end
+    $display("tdr_resets: %0d trst_n trials before VALID could load, %0d after it had loaded",
+             tdr_trst_before_valid, tdr_trst_after_valid);
+    check(tdr_trst_before_valid > 0, "tdr_resets: no trst_n trial came before VALID could load");
+
+    tdr_trst_mid_shift();
+
+    // a command issued at the first ready capture after rst_n is performed once
+    @(negedge clk);
+    #1 rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    tdr_write(AST_REG_PAUSE0, 32'h21);
+    tdr_read(AST_REG_PAUSE0, value);
+    check(value == 32'h21, $sformatf("tdr_resets: PAUSE0 %08h, first command after rst_n", value));
+  endtask
+
+  // DR8: the serial-register resets at a tck faster than in tdr_resets
+  task automatic test_dr8();
+    test_tdr_resets();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Overrun
+  // --------------------------------------------------------------------------
+  // Select-DR, Capture-DR, one Shift-DR, Exit1-DR and Update-DR right after an Update-DR. The
+  // one bit shifted in sets CMD, so the captured bits above it make a read.
+  task automatic tdr_one_bit_command();
     @(negedge tck);
-    tdr_sel     = 1'b1;
     tdr_capture = 1'b1;
     @(negedge tck);
     tdr_capture = 1'b0;
-    tdr_shift   = 1'b1;
-    for (int i = 0; i < 12; i++) begin
-      tdi = head[i];
-      @(negedge tck);
-    end
+    tdr_shift = 1'b1;
+    tdi = 1'b1;
+    @(negedge tck);
     tdr_shift = 1'b0;
+    tdi = 1'b0;
     @(negedge tck);
     tdr_update = 1'b1;
+    @(posedge tck);
+    tdr_update_time = $time;
     @(negedge tck);
     tdr_update = 1'b0;
   endtask
 
-  // a command issued while one is pending is dropped and sets OVERRUN
+  // A second Update-DR five tck edges after a command. The first command reaches the bus at
+  // clk edge first + 2 at the earliest and VALID can load only at the third tck edge after that,
+  // so the second command must find NOT_READY high.
   task automatic test_tdr_overrun();
     logic [TDR_LEN-1:0] result;
-    logic [31:0] value;
+    logic [31:0]        value;
+    longint             first_update;
+    longint             earliest_valid;
+    int                 shown;
     set_acks(ACK_ALWAYS, 0);
     reset_block(1'b0, 1);
+    tdr_wait_ready(result);
     tdr_scan('0, result);
-    check(tck_half <= 2, "tdr_overrun: needs a tck at least five times faster than clk");
-    tdr_scan(tdr_command(1'b1, AST_REG_PAUSE1, 32'h11), result);
-    tdr_overruns = 0;
-    tdr_short_read(AST_REG_ID);
-    tdr_wait_valid(result);
-    check(tdr_overruns == 1, $sformatf(
-          "tdr_overrun: OVERRUN shown by %0d captures after a command issued while one was pending, expected 1",
-          tdr_overruns));
-    apb_read(AST_REG_PAUSE1, value);
-    check(value == 32'h11, $sformatf("tdr_overrun: PAUSE1 %08h, the first command was lost", value));
+
+    tdr_scan(tdr_command(1'b0, AST_REG_ID, 32'h0), result);
+    first_update = tdr_update_time;
+    tdr_one_bit_command();
+    earliest_valid = edge_time(first_edge_after(first_update) + 2);
+    earliest_valid = earliest_valid + 3 * (2 * tck_half) - ((earliest_valid - first_update) % (2 * tck_half));
+    $display("tdr_overrun: tck period %0d, Update-DR at %0d and %0d, earliest VALID edge %0d",
+             2 * tck_half, first_update, tdr_update_time, earliest_valid);
+    if (tdr_update_time >= earliest_valid) begin
+      fail($sformatf("tdr_overrun: second Update-DR at %0d does not come before %0d with tck period %0d",
+                     tdr_update_time, earliest_valid, 2 * tck_half));
+      return;
+    end
+
+    // OVERRUN shown once, the first command's result kept
+    shown = 0;
+    for (int i = 0; i < tdr_poll_limit; i++) begin
+      tdr_scan('0, result);
+      if (result[TDR_OVERRUN]) shown++;
+      if (result[TDR_VALID] && !result[TDR_NOT_READY]) break;
+    end
+    check(shown == 1, $sformatf("tdr_overrun: OVERRUN shown by %0d captures, expected 1", shown));
+    check(result[TDR_VALID] && !result[TDR_NOT_READY] && !result[TDR_ERROR] &&
+          result[31:0] == {16'hA57B, 4'(CLUSTER), 4'(AST_NUM_PORTS), 8'h01}, $sformatf(
+          "tdr_overrun: result %011h, expected the ID read and no error", result));
     tdr_scan('0, result);
-    check(!result[34], "tdr_overrun: OVERRUN not cleared by the capture that showed it");
+    check(!result[TDR_OVERRUN], $sformatf(
+          "tdr_overrun: OVERRUN not cleared by the capture that showed it (%011h)", result));
+    check(result[31:0] == {16'hA57B, 4'(CLUSTER), 4'(AST_NUM_PORTS), 8'h01}, $sformatf(
+          "tdr_overrun: RDATA %08h changed, the dropped read was performed", result[31:0]));
+    tdr_write(AST_REG_PAUSE1, 32'h11);
     tdr_read(AST_REG_PAUSE1, value);
     check(value == 32'h11, $sformatf("tdr_overrun: TDR read of PAUSE1 %08h", value));
   endtask
 
-  // APB and TDR accesses meeting in one cycle on CTRL
+  // --------------------------------------------------------------------------
+  // APB and TDR accesses meeting in one cycle
+  // --------------------------------------------------------------------------
+  // A TDR START and an APB ABORT. hold_req shows the TDR's access edge h in every trial, and the
+  // APB access edge a is swept around it. A TDR access meeting the APB one must move to a + 1.
   task automatic test_tdr_meet();
     logic [TDR_LEN-1:0] result;
-    logic [31:0] value;
-    int          calibration;
-    int          update_edge;
-    int          lg;
-    int          done_before;
-    lg = group_lat(0);
+    logic [31:0]        status;
+    int                 lg;
+    int                 ops;
+    int                 adjacent;
+    lg  = group_lat(0);
+    ops = 10 * port_words(0);
+    adjacent = 0;
     set_acks(ACK_ALWAYS, 0);
-    reset_block(1'b0, 1);
-    tdr_scan('0, result);
-
-    // latency from the Update-DR edge to the TDR's register bus access
-    done_before = done_rise_count;
-    fork
-      tdr_scan(tdr_command(1'b1, AST_REG_CTRL, 32'h1), result);
-      begin
-        wait (tdr_update === 1'b1);
-        @(posedge tck);
-        update_edge = edge_n;
-      end
-    join
-    wait (grp_held[0]);
-    calibration = grp_h[0] - update_edge;
-    $display("tdr_meet: TDR START reached the bus %0d clk edges after Update-DR", calibration);
-    apb_write(AST_REG_CTRL, 32'h2);
-    wait_done_rise(done_before);
     @(posedge clk);
+    check(edge_time(edge_n) == $time, $sformatf(
+          "tdr_meet: clk edge %0d at %0d, edge numbering does not match the clock", edge_n, $time));
 
-    // same phase again: APB START at the edge of the TDR ABORT
-    for (int offset = -2; offset <= 2; offset++) begin
-      int apb_start;
-      int h;
-      reset_block(1'b0, 1);
-      tdr_scan('0, result);
-      done_before = done_rise_count;
-      abort_x = -1;
-      fork
-        tdr_scan(tdr_command(1'b1, AST_REG_CTRL, 32'h2), result);
-        begin
-          wait (tdr_update === 1'b1);
-          @(posedge tck);
-          update_edge = edge_n;
-          wait_edge(update_edge + calibration + offset - 2);
-          apb_write(AST_REG_CTRL, 32'h1);
-          apb_start = apb_edge;
+    for (int phase = 0; phase < 5; phase++) begin
+      for (int offset = 1; offset <= 5; offset++) begin
+        int first_edge;
+        int a;
+        int h;
+        int r;
+        int g;
+        int first_hold;
+        int done_before;
+        longint update_time;
+        reset_block(1'b0, 1);
+        tdr_wait_ready(result);
+        repeat (phase) @(negedge tck);
+        first_hold  = holds.size();
+        done_before = done_rise_count;
+        fork
+          tdr_scan(tdr_command(1'b1, AST_REG_CTRL, 32'h1), result);
+          begin
+            wait (tdr_update === 1'b1);
+            @(posedge tck);
+            update_time = $time;
+            first_edge = first_edge_after(update_time);
+            a = first_edge + offset;
+            if (a - 2 >= first_edge) begin
+              do @(posedge clk); while (edge_n < a - 2);
+            end
+            apb_write(AST_REG_CTRL, 32'h2);
+            check(apb_edge == a, $sformatf("tdr_meet: APB access at %0d, intended %0d", apb_edge, a));
+            a = apb_edge;
+          end
+        join
+        tdr_wait_valid(result);
+        check(!result[TDR_ERROR], $sformatf("tdr_meet: TDR START got an error (%011h)", result));
+        wait_done_rise(done_before);
+        @(posedge clk);
+        apb_read(AST_REG_STATUS, status);
+        if (holds.size() != first_hold + 1) begin
+          fail($sformatf("tdr_meet: %0d holds for one START", holds.size() - first_hold));
+          continue;
         end
-      join
-      wait_done_rise(done_before);
-      @(posedge clk);
-      apb_read(AST_REG_STATUS, value);
-      h = holds[$].h;
-      $display("tdr_meet offset %0d: APB START at %0d, TDR at %0d, hold %0d release %0d STATUS %08h",
-               offset, apb_start, update_edge + calibration, h, holds[$].r, value);
-      check(h == apb_start, $sformatf("tdr_meet: hold at %0d, APB START at %0d", h, apb_start));
-      if (apb_start == update_edge + calibration) begin
-        check(value[6] && holds[$].r == apb_start + 1 + lg + 4, $sformatf(
-              "tdr_meet: ABORT met START in one cycle, release %0d, expected %0d (TDR one cycle after APB)",
-              holds[$].r, apb_start + 1 + lg + 4));
-      end else if (apb_start < update_edge + calibration) begin
-        check(value[6] && holds[$].r == update_edge + calibration + lg + 4, $sformatf(
-              "tdr_meet: ABORT after START, release %0d", holds[$].r));
-      end else begin
-        check(!value[6] && st_pass(value), $sformatf(
-              "tdr_meet: ABORT before START acted, STATUS %08h", value));
+        h = holds[first_hold].h;
+        g = holds[first_hold].g;
+        r = holds[first_hold].r;
+        $display("tdr_meet phase %0d offset %0d: Update-DR %0d, first clk edge %0d, APB ABORT %0d, TDR START %0d, release %0d, STATUS %08h",
+                 phase, offset, update_time, first_edge, a, h, r, status);
+        if (h == a + 1) adjacent++;
+        check(h != a, $sformatf("tdr_meet: TDR access at %0d in the APB access cycle", h));
+        check((h >= first_edge + 2 && h <= first_edge + 3) ||
+              (h == a + 1 && a >= first_edge + 2 && a <= first_edge + 3), $sformatf(
+              "tdr_meet: TDR access at %0d, Update-DR before edge %0d allows %0d..%0d or the cycle after an APB access there",
+              h, first_edge, first_edge + 2, first_edge + 3));
+        if (a < h)
+          check(!status[6] && st_pass(status) && st_done(status) && r - g == ops + lg + 4,
+                $sformatf("tdr_meet: ABORT at %0d before the START at %0d acted (STATUS %08h, r - g %0d)",
+                          a, h, status, r - g));
+        else
+          check(status[6] && !st_pass(status) && r == a + lg + 4, $sformatf(
+                "tdr_meet: ABORT at %0d after the START at %0d, release %0d, expected %0d (STATUS %08h)",
+                a, h, r, a + lg + 4, status));
       end
     end
+    $display("tdr_meet: %0d trials put the TDR access in the cycle after the APB access", adjacent);
+    check(adjacent >= 5, $sformatf("tdr_meet: only %0d trials with the TDR access right after the APB one",
+                                   adjacent));
   endtask
-
   // DR7: masters held at power-on; results read through APB and then the TDR
   task automatic test_dr7();
     logic [31:0] status;
@@ -798,11 +1081,6 @@
     check(!any_hold_seen, "dr9 TDR: hold_req rose");
   endtask
 
-  // DR8: a TDR START and a TDR FAIL_POP are not replayed after rst_n alone
-  task automatic test_dr8();
-    test_tdr_resets();
-  endtask
-
   // --------------------------------------------------------------------------
   // Extra result lines of the case runner
   // --------------------------------------------------------------------------
@@ -852,6 +1130,8 @@
     else if (name == "tr_func") test_tr_func();
     else if (name == "tr_abort") test_tr_abort();
     else if (name == "tr_reset") test_tr_reset();
+    else if (name.len() > 9 && name.substr(0, 8) == "tdr_flow_")
+      test_tdr_flow(name.substr(9, name.len() - 1).atoi());
     else if (name == "tdr_resets") test_tdr_resets();
     else if (name == "tdr_overrun") test_tdr_overrun();
     else if (name == "tdr_meet") test_tdr_meet();

@@ -69,7 +69,6 @@ module tb_tdr;
   logic [31:0] bus_rdata;
   logic bus_err;
 
-  wire tdr_rst_n;
   wire req_toggle;
   wire cmd_write;
   wire [11:2] cmd_addr;
@@ -96,31 +95,31 @@ module tb_tdr;
   );
 
   ast_access u_access (
-      .clk      (clk),
-      .rst_n    (rst_sync_n),
-      .psel     (psel),
-      .penable  (penable),
-      .pwrite   (pwrite),
-      .paddr    (paddr),
-      .pwdata   (pwdata),
-      .pstrb    (pstrb),
-      .pprot    (3'b000),
-      .prdata   (prdata),
-      .pready   (pready),
-      .pslverr  (pslverr),
-      .rst_done (rst_sync_n),
-      .bus_valid(bus_valid),
-      .bus_write(bus_write),
-      .bus_addr (bus_addr),
-      .bus_wdata(bus_wdata),
-      .bus_strb (bus_strb),
-      .bus_rdata(bus_rdata),
-      .bus_err  (bus_err),
-      .tdr_req  (tdr_req),
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .psel          (psel),
+      .penable       (penable),
+      .pwrite        (pwrite),
+      .paddr         (paddr),
+      .pwdata        (pwdata),
+      .pstrb         (pstrb),
+      .pprot         (3'b000),
+      .prdata        (prdata),
+      .pready        (pready),
+      .pslverr       (pslverr),
+      .rst_done      (rst_sync_n),
+      .bus_valid     (bus_valid),
+      .bus_write     (bus_write),
+      .bus_addr      (bus_addr),
+      .bus_wdata     (bus_wdata),
+      .bus_strb      (bus_strb),
+      .bus_rdata     (bus_rdata),
+      .bus_err       (bus_err),
+      .tdr_req       (tdr_req),
       .tdr_write_next(tdr_write_next),
       .tdr_addr_next (tdr_addr_next),
       .tdr_wdata_next(tdr_wdata_next),
-      .tdr_grant(tdr_grant)
+      .tdr_grant     (tdr_grant)
   );
 
   ast_tdr u_tdr (
@@ -133,7 +132,6 @@ module tb_tdr;
       .tdr_update (tdr_update),
       .tdi        (tdi),
       .tdo        (tdo),
-      .tdr_rst_n  (tdr_rst_n),
       .req_toggle (req_toggle),
       .cmd_write  (cmd_write),
       .cmd_addr   (cmd_addr),
@@ -144,26 +142,25 @@ module tb_tdr;
   );
 
   ast_tdr_link u_link (
-      .clk       (clk),
-      .rst_n     (rst_sync_n),
-      .tdr_rst_n (tdr_rst_n),
-      .req_toggle(req_toggle),
-      .cmd_write (cmd_write),
-      .cmd_addr  (cmd_addr),
-      .cmd_wdata (cmd_wdata),
-      .ack_toggle(ack_toggle),
-      .rsp_rdata (rsp_rdata),
-      .rsp_err   (rsp_err),
-      .tdr_req   (tdr_req),
-      .tdr_write (tdr_write),
-      .tdr_addr  (tdr_addr),
-      .tdr_wdata (tdr_wdata),
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .req_toggle    (req_toggle),
+      .cmd_write     (cmd_write),
+      .cmd_addr      (cmd_addr),
+      .cmd_wdata     (cmd_wdata),
+      .ack_toggle    (ack_toggle),
+      .rsp_rdata     (rsp_rdata),
+      .rsp_err       (rsp_err),
+      .tdr_req       (tdr_req),
+      .tdr_write     (tdr_write),
+      .tdr_addr      (tdr_addr),
+      .tdr_wdata     (tdr_wdata),
       .tdr_write_next(tdr_write_next),
       .tdr_addr_next (tdr_addr_next),
       .tdr_wdata_next(tdr_wdata_next),
-      .tdr_grant (tdr_grant),
-      .bus_rdata (bus_rdata),
-      .bus_err   (bus_err)
+      .tdr_grant     (tdr_grant),
+      .bus_rdata     (bus_rdata),
+      .bus_err       (bus_err)
   );
 
   // ==========================================================================
@@ -199,10 +196,6 @@ module tb_tdr;
   command_t expect_queue[$];
   // commands that must never reach the bus
   command_t banned[$];
-  // a command that may reach the bus at most once
-  command_t maybe_cmd;
-  logic maybe_armed = 1'b0;
-  int maybe_seen = 0;
   int tdr_accesses = 0;
   event tdr_access_seen;
 
@@ -242,13 +235,7 @@ module tb_tdr;
           $error("t=%0t dropped or cancelled command reached the bus: %p", $time, got);
         end
       end
-      if (maybe_armed && got == maybe_cmd) begin
-        maybe_seen++;
-        if (maybe_seen > 1) begin
-          errors++;
-          $error("t=%0t command performed twice: %p", $time, got);
-        end
-      end else if (expect_queue.size() == 0) begin
+      if (expect_queue.size() == 0) begin
         errors++;
         $error("t=%0t TDR access without a command: %p", $time, got);
       end else begin
@@ -592,38 +579,56 @@ module tb_tdr;
     command_and_check("after trst mid-shift", random_command());
   endtask
 
-  // trst_n after the clk side performed the command, count_before the result
-  task automatic trst_after_access();
+  // An acknowledge that arrives while trst_n is low must still be taken, so
+  // the test counts the edges at which that happens.
+  int acks_in_trst = 0;
+  int accesses_at_trst = 0;
+
+  always @(posedge tck) begin
+    if (!u_tdr.tdr_rst_n && u_tdr.pending_q && !u_tdr.pending) acks_in_trst++;
+  end
+
+  always @(negedge trst_n) accesses_at_trst = tdr_accesses;
+
+  // trst_n pulse while a command is in flight, starting right after its
+  // Update-DR (before the clk side takes it) or just after its register bus
+  // access, and held for the given number of tck edges
+  task automatic trst_mid_handshake(string what, logic after_access, int hold);
     logic [TDR_W-1:0] result;
-    logic [31:0] data = $urandom();
-    command_t cmd = '{write: 1'b1, addr: 10'h077, data: data};
-    fork
+    command_t cmd = random_command();
+    int count_before = tdr_accesses;
+    if (after_access) begin
+      fork
+        issue(cmd);
+        begin
+          @(tdr_access_seen);
+          #1 trst_n = 1'b0;
+        end
+      join
+      check({what, ": performed before trst_n"}, accesses_at_trst, count_before + 1);
+    end else begin
+      trst_at_update = 1'b1;
       issue(cmd);
-      begin
-        @(tdr_access_seen);
-        #1 trst_n = 1'b0;
-      end
-    join
-    banned.push_back(cmd);
-    repeat (3) @(negedge tck);
+      trst_at_update = 1'b0;
+      check({what, ": not yet performed at trst_n"}, accesses_at_trst, count_before);
+    end
+    repeat (hold) @(negedge tck);
     trst_n = 1'b1;
-    wait_result("trst after access", 1'b0, result);
-    check("trst after access: performed", mem[10'h077], data);
-    for (int n = 0; n < 4; n++) command_and_check("after trst", random_command());
+    repeat (2) @(posedge tck);
+    wait_result(what, 1'b1, result);
+    check({what, ": performed exactly once"}, tdr_accesses, count_before + 1);
+    check({what, ": OVERRUN"}, seen_overrun, 1'b0);
+    check({what, ": CORE_RESET"}, seen_core_reset, 1'b0);
+    expect_clean_capture(what);
+    for (int n = 0; n < 3; n++) command_and_check({what, ", next command"}, random_command());
   endtask
 
-  // trst_n right after Update-DR: the command is cancelled
-  task automatic trst_before_take();
-    logic [TDR_W-1:0] result;
-    command_t cmd = '{write: 1'b1, addr: 10'h088, data: 32'hDEAD_0005};
-    trst_at_update = 1'b1;
-    scan(command_bits(cmd), result);
-    trst_at_update = 1'b0;
-    banned.push_back(cmd);
-    repeat (3) @(negedge tck);
-    trst_n = 1'b1;
-    wait_result("trst before take", 1'b0, result);
-    for (int n = 0; n < 4; n++) command_and_check("after trst", random_command());
+  task automatic trst_scenarios(int long_hold);
+    trst_mid_shift();
+    trst_mid_handshake("trst before take", 1'b0, 3);
+    trst_mid_handshake("trst after access", 1'b1, 3);
+    trst_mid_handshake("long trst before take", 1'b0, long_hold);
+    trst_mid_handshake("long trst after access", 1'b1, long_hold);
   endtask
 
   // accesses in the first cycle after each reset
@@ -691,7 +696,7 @@ module tb_tdr;
     tdr_sel = 1'b1;
     tdr_capture = 1'b1;
     trst_n = 1'b1;
-    @(posedge tdr_rst_n);
+    @(posedge u_tdr.tdr_rst_n);
     @(negedge tck);
     @(negedge tck);
     tdr_capture = 1'b0;
@@ -734,25 +739,20 @@ module tb_tdr;
     reset_before_take();
     reset_after_access(START_WORD, start_writes);
     reset_after_access(POP_WORD, pop_writes);
-    trst_mid_shift();
-    trst_after_access();
-    trst_before_take();
+    trst_scenarios(12);
 
     traffic("tck 7.3x slower", 38021, 30);
     reset_after_result(START_WORD, start_writes);
     reset_after_result(POP_WORD, pop_writes);
     overrun_in_reset();
-    trst_after_access();
-    trst_before_take();
+    trst_scenarios(8);
     first_cycle_after_rst();
     first_cycle_after_trst();
 
     traffic("tck 1.7x faster", 3063, 40);
     reset_before_take();
     reset_after_access(START_WORD, start_writes);
-    trst_mid_shift();
-    trst_after_access();
-    trst_before_take();
+    trst_scenarios(200);
     first_cycle_after_rst();
     first_cycle_after_trst();
 
@@ -761,8 +761,10 @@ module tb_tdr;
 
     repeat (50) @(negedge clk);
     check("every expected command performed", expect_queue.size(), 0);
-    $display("tdr: %0d TDR commands, %0d APB transfers, %0d meetings, %0d checks", tdr_commands,
-             apb_transfers, meets, checks);
+    check("an acknowledge arrived during trst_n", acks_in_trst > 0, 1'b1);
+    $display(
+        "tdr: %0d TDR commands, %0d APB transfers, %0d meetings, %0d edges holding an acknowledge in trst_n, %0d checks",
+        tdr_commands, apb_transfers, meets, acks_in_trst, checks);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
