@@ -89,7 +89,7 @@ TOP_TESTS  :=
 -include dv/tb/tests.mk
 
 ALL_TESTS := $(UNIT_DIRS:%=unit.%) $(TOP_TESTS:%=top.%) $(CASE_NAMES:%=case.%) \
-             model.pytest model.ca_rules model.regs_header
+             model.pytest model.ca_rules model.misr_poly model.regs_header
 ifeq ($(UNIT_DIRS),)
 ALL_TESTS += unit.none
 endif
@@ -140,6 +140,9 @@ $(TEST_DIR)/model.pytest.result: FORCE
 
 $(TEST_DIR)/model.ca_rules.result: FORCE
 	$(call run_test,model.ca_rules,$(PYTHON) scripts/check_ca_rules.py,$(if $(wildcard scripts/check_ca_rules.py),,scripts/check_ca_rules.py is missing),)
+
+$(TEST_DIR)/model.misr_poly.result: FORCE
+	$(call run_test,model.misr_poly,$(PYTHON) scripts/check_misr_poly.py,$(if $(wildcard scripts/check_misr_poly.py),,scripts/check_misr_poly.py is missing),)
 
 $(TEST_DIR)/model.regs_header.result: FORCE
 	$(call run_test,model.regs_header,sh -c '$(PYTHON) scripts/gen_regs_h.py -o $(TEST_DIR)/ast_mbist_regs.h && diff -u $(REGS_HEADER) $(TEST_DIR)/ast_mbist_regs.h',,)
@@ -205,6 +208,13 @@ formal:
 	done; \
 	echo "$$(( $(words $(FORMAL_NAMES)) - failed )) passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
+
+# ----------------------------------------------------------------------------
+# Fault detection statistics of the reference model
+# ----------------------------------------------------------------------------
+# Fails when decoder-open detection of any group is below 95 %.
+fault-stats:
+	$(PYTHON) dv/model/fault_stats.py
 
 # ----------------------------------------------------------------------------
 # Register header
