@@ -332,7 +332,11 @@ module ast_apb_regs #(
 
   assign bus_err = bus_valid & (~sel_mapped | (bus_write & (sel_read_only | config_refused)));
 
+  // A configuration write while busy is refused. The next-state values and
+  // the program check below ignore that, and busy is applied only at the
+  // register enables and at the check's output, away from the long paths.
   wire config_write = bus_write & ~st_busy;
+  wire config_load = bus_valid & ~st_busy;
   wire ctrl_write_field = bus_write & sel_ctrl & bus_strb[0];
   wire ctrl_write = bus_valid & ctrl_write_field;
 
@@ -416,7 +420,7 @@ module ast_apb_regs #(
     io_select_next = io_select_q;
     tr_ctrl_next = tr_ctrl_q;
     tr_base_next = tr_advance ? tr_base_advanced : tr_base_q;
-    if (config_write) begin
+    if (bus_write) begin
       if (sel_port_en) port_en_next = merge_bytes(port_en_q, bus_wdata, bus_strb) & PORT_EN_BITS;
       if (sel_timeout) timeout_next = merge_bytes(timeout_q, bus_wdata, bus_strb);
       if (sel_pause0) pause0_next = merge_bytes(pause0_q, bus_wdata, bus_strb);
@@ -449,7 +453,7 @@ module ast_apb_regs #(
       io_select_q <= {AST_REG_W{1'b0}};
       tr_ctrl_q   <= {AST_REG_W{1'b0}};
       tr_base_q   <= {AST_REG_W{1'b0}};
-    end else if (bus_valid) begin
+    end else if (config_load) begin
       port_en_q <= port_en_next;
       timeout_q <= timeout_next;
       pause0_q  <= pause0_next;
@@ -503,20 +507,22 @@ module ast_apb_regs #(
     end
   endfunction
 
+  // Every entry merges the written bytes on its own, so the word address only
+  // selects a finished value late in the path into the program check.
   wire [AST_ENTRY_W-1:0] order_index = bus_addr[ORDER_SEL_LSB-1:WORD_LSB];
-  wire [AST_ENTRY_BITS-1:0] order_merged_raw = merge_bytes(
-      cfg_order[order_index*AST_ENTRY_BITS+:AST_ENTRY_BITS], bus_wdata, bus_strb
-  );
-  wire [AST_ENTRY_BITS-1:0] order_merged =
-      order_merged_raw & entry_mask(order_merged_raw[AST_ENT_KIND_LSB+:2]);
+  wire order_write = bus_write & sel_order;
 
   reg [FILE_W-1:0] order_next;
+  reg [AST_ENTRY_BITS-1:0] order_merged;
   integer entry;
 
   always @(*) begin
     order_next = cfg_order;
     for (entry = 0; entry < AST_ORDER_DEPTH; entry = entry + 1) begin
-      if (config_write && sel_order && order_index == entry[AST_ENTRY_W-1:0])
+      order_merged =
+          merge_bytes(cfg_order[entry*AST_ENTRY_BITS+:AST_ENTRY_BITS], bus_wdata, bus_strb);
+      order_merged = order_merged & entry_mask(order_merged[AST_ENT_KIND_LSB+:2]);
+      if (order_write && order_index == entry[AST_ENTRY_W-1:0])
         order_next[entry*AST_ENTRY_BITS+:AST_ENTRY_BITS] = order_merged;
     end
   end
@@ -538,11 +544,11 @@ module ast_apb_regs #(
   // The check runs on the values after this cycle's access and is
   // registered, so a start one cycle after a configuration write sees the new
   // program. Without an access the configuration and its check are unchanged.
-  wire [AST_ERR_W-1:0] check_err_base;
-  wire [AST_ERR_W-1:0] check_err_base_tr;
-  wire check_rerun_ok;
-  wire check_transp_ok;
-  wire check_tr_size_ok;
+  wire [AST_ERR_W-1:0] live_err_base;
+  wire [AST_ERR_W-1:0] live_err_base_tr;
+  wire live_rerun_ok;
+  wire live_transp_ok;
+  wire live_tr_size_ok;
 
   ast_prog_check #(
       .NUM_PORTS (NUM_PORTS),
@@ -560,11 +566,11 @@ module ast_apb_regs #(
       .port_en    (port_en_next[AST_MAX_PORTS-1:0]),
       .tr_port    (tr_ctrl_next[TR_PORT_LSB+:AST_PORT_W]),
       .tr_size    (tr_ctrl_next[TR_SIZE_LSB+:TR_SIZE_W]),
-      .err_base   (check_err_base),
-      .err_base_tr(check_err_base_tr),
-      .rerun_ok   (check_rerun_ok),
-      .transp_ok  (check_transp_ok),
-      .tr_size_ok (check_tr_size_ok)
+      .err_base   (live_err_base),
+      .err_base_tr(live_err_base_tr),
+      .rerun_ok   (live_rerun_ok),
+      .transp_ok  (live_transp_ok),
+      .tr_size_ok (live_tr_size_ok)
   );
 
   reg [AST_ERR_W-1:0] err_base_q;
@@ -582,6 +588,14 @@ module ast_apb_regs #(
   localparam [AST_ERR_W-1:0] POR_ERR_BASE_TR = AST_ERR_NONE;
   localparam                 POR_TR_SIZE_OK = (NUM_PORTS > 0) &&
       (PORT_WORDS[AST_WORDS_W-1:0] >= (1 << TR_SIZE_MIN_LOG2));
+
+  // While busy the configuration cannot change, so its check is the one
+  // already registered.
+  wire [AST_ERR_W-1:0] check_err_base = st_busy ? err_base_q : live_err_base;
+  wire [AST_ERR_W-1:0] check_err_base_tr = st_busy ? err_base_tr_q : live_err_base_tr;
+  wire check_rerun_ok = st_busy ? rerun_ok_q : live_rerun_ok;
+  wire check_transp_ok = st_busy ? transp_ok_q : live_transp_ok;
+  wire check_tr_size_ok = st_busy ? tr_size_ok_q : live_tr_size_ok;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -34,6 +34,9 @@ module ast_prog_check #(
   localparam [AST_ENT_ELEM_W-1:0] ELEM_IDX_LIMIT = AST_ROM_USED[AST_ENT_ELEM_W-1:0];
   localparam [VAR_W-1:0] BG_LAST = 6'd4;
   localparam [VAR_W-1:0] ORDER_LAST = 6'd5;
+  localparam [VAR_W-1:0] GRAY_CODE = {3'd0, AST_ORD_GRAY};
+  localparam [VAR_W-1:0] POW2_CODE = {3'd0, AST_ORD_POW2};
+  localparam [AST_ORDER_DEPTH-1:0] ENTRIES_ALL = {AST_ORDER_DEPTH{1'b1}};
   localparam [2:0] TR_SIZE_MAX = 3'd4;
   localparam integer TR_SIZE_MIN = 16;
 
@@ -75,7 +78,22 @@ module ast_prog_check #(
     end
   endgenerate
 
+  // An order loop variable from FIRST to high that can reach Gray or
+  // automaton on rows that are no power of two, or 2^i with i at A or more.
+  function var_loop_bad;
+    input [VAR_W-1:0] low;
+    input [VAR_W-1:0] high;
+    input rows_pow2;
+    input [ABITS_W-1:0] abits;
+    begin
+      var_loop_bad = (low <= ORDER_LAST && high >= GRAY_CODE && !rows_pow2) ||
+          (low <= POW2_CODE && high >= POW2_CODE && POW2_CODE >= {1'b0, abits});
+    end
+  endfunction
+
+  reg     [AST_ORDER_DEPTH-1:0] kind_end;
   reg     [AST_ORDER_DEPTH-1:0] active;
+  reg     [AST_ORDER_DEPTH-1:0] last_active;
   reg     [AST_ORDER_DEPTH-1:0] is_element;
   reg     [AST_ORDER_DEPTH-1:0] is_loop;
   reg     [AST_ORDER_DEPTH-1:0] is_pause;
@@ -83,6 +101,8 @@ module ast_prog_check #(
   reg     [AST_ORDER_DEPTH-1:0] in_loop1;
   reg     [ AST_MAX_GROUPS-1:0] group_en;
   reg     [        ABITS_W-1:0] max_abits;
+  reg                           outranked;
+  reg     [        ABITS_W-1:0] width;
 
   reg                           err_ports;
   reg                           err_entry;
@@ -90,42 +110,47 @@ module ast_prog_check #(
   reg                           err_pause;
   reg                           err_order;
 
-  reg                           ended;
   reg     [ AST_ENTRY_BITS-1:0] entry;
   reg     [ AST_ENTRY_BITS-1:0] other;
-  reg     [                1:0] kind;
   reg     [  AST_ENT_TGT_W-1:0] target;
   reg     [  AST_ENT_TGT_W-1:0] other_target;
   reg     [          VAR_W-1:0] count0;
   reg     [          VAR_W-1:0] count1;
-  reg     [          VAR_W-1:0] span0;
-  reg     [          VAR_W-1:0] span1;
-  reg     [          VAR_W-1:0] var_high;
   reg     [          VAR_W-1:0] var_low;
+  reg     [          VAR_W-1:0] var_high;
   reg     [                2:0] ord;
+  reg     [                2:0] prev_ord;
   reg     [                2:0] bg;
   reg                           body_has_element;
-  reg                           may_gray;
-  reg                           may_pow2;
-  reg     [          VAR_W-1:0] pow2_i_max;
+
+  // loop variable limits, inside and outside a loop body
+  reg                           bg_over_in;
+  reg                           bg_over_out;
+  reg                           ord_over_in;
+  reg                           ord_over_out;
+  reg                           var_bad_in;
+  reg                           var_bad_out;
+  reg                           pow2_bad_in;
+  reg                           pow2_bad_out;
+  reg                           gray_bad;
 
   reg     [      AST_ROM_W-1:0] elem;
   reg     [    AST_OPCNT_W-1:0] op_count;
   reg     [       AST_OP_W-1:0] op0;
   reg     [       AST_OP_W-1:0] op1;
   reg                           content;
+  reg                           last_pa;
+  reg                           prev_pa;
   reg                           form_ok;
-  reg                           order_set;
-  reg     [                2:0] first_order;
 
   integer                       n;
   integer                       m;
   integer                       g;
+  integer                       h;
   integer                       j;
 
   always @* begin
     // defaults
-    kind             = AST_KIND_END;
     entry            = {AST_ENTRY_BITS{1'b0}};
     other            = {AST_ENTRY_BITS{1'b0}};
     target           = {AST_ENT_TGT_W{1'b0}};
@@ -133,34 +158,50 @@ module ast_prog_check #(
     ord              = 3'd0;
     bg               = 3'd0;
     body_has_element = 1'b0;
-    span0            = {VAR_W{1'b0}};
-    span1            = {VAR_W{1'b0}};
+    outranked        = 1'b0;
+    width            = {ABITS_W{1'b0}};
+    count0           = {VAR_W{1'b0}};
+    count1           = {VAR_W{1'b0}};
     var_low          = {VAR_W{1'b0}};
     var_high         = {VAR_W{1'b0}};
-    may_gray         = 1'b0;
-    may_pow2         = 1'b0;
-    pow2_i_max       = {VAR_W{1'b0}};
+    bg_over_in       = 1'b0;
+    bg_over_out      = 1'b0;
+    ord_over_in      = 1'b0;
+    ord_over_out     = 1'b0;
     op0              = {AST_OP_W{1'b0}};
     op1              = {AST_OP_W{1'b0}};
+    last_pa          = 1'b0;
 
     // program extent
-    ended            = 1'b0;
     for (n = 0; n < AST_ORDER_DEPTH; n = n + 1) begin
-      kind = order[n*AST_ENTRY_BITS+AST_ENT_KIND_LSB+:2];
-      if (kind == AST_KIND_END) ended = 1'b1;
-      active[n]     = !ended;
-      is_element[n] = !ended && (kind == AST_KIND_ELEMENT);
-      is_loop[n]    = !ended && (kind == AST_KIND_LOOP);
-      is_pause[n]   = !ended && (kind == AST_KIND_PAUSE);
+      kind_end[n] = (order[n*AST_ENTRY_BITS+AST_ENT_KIND_LSB+:2] == AST_KIND_END);
     end
+    for (n = 0; n < AST_ORDER_DEPTH; n = n + 1) begin
+      active[n] = ~|(kind_end & (ENTRIES_ALL >> (AST_ORDER_DEPTH - 1 - n)));
+      entry = order[n*AST_ENTRY_BITS+:AST_ENTRY_BITS];
+      is_element[n] = active[n] && (entry[AST_ENT_KIND_LSB+:2] == AST_KIND_ELEMENT);
+      is_loop[n] = active[n] && (entry[AST_ENT_KIND_LSB+:2] == AST_KIND_LOOP);
+      is_pause[n] = active[n] && (entry[AST_ENT_KIND_LSB+:2] == AST_KIND_PAUSE);
+    end
+    for (n = 0; n < AST_ORDER_DEPTH - 1; n = n + 1) begin
+      last_active[n] = active[n] && !active[n+1];
+    end
+    last_active[AST_ORDER_DEPTH-1] = active[AST_ORDER_DEPTH-1];
 
-    // enabled groups
-    group_en  = {AST_MAX_GROUPS{1'b0}};
+    // The widest enabled group is found by constant rank, not by a chain of
+    // compares, because the group widths are parameters.
+    group_en = {AST_MAX_GROUPS{1'b0}};
     max_abits = {ABITS_W{1'b0}};
     for (g = 0; g < AST_MAX_GROUPS; g = g + 1) begin
       group_en[g] = |(port_en & EXIST_PORTS & group_ports[g*AST_MAX_PORTS+:AST_MAX_PORTS]);
-      if (group_en[g] && group_abits[g*ABITS_W+:ABITS_W] > max_abits)
-        max_abits = group_abits[g*ABITS_W+:ABITS_W];
+    end
+    for (g = 0; g < AST_MAX_GROUPS; g = g + 1) begin
+      outranked = 1'b0;
+      for (h = 0; h < AST_MAX_GROUPS; h = h + 1) begin
+        if (group_en[h] && group_abits[h*ABITS_W+:ABITS_W] > group_abits[g*ABITS_W+:ABITS_W])
+          outranked = 1'b1;
+      end
+      if (group_en[g] && !outranked) max_abits = max_abits | group_abits[g*ABITS_W+:ABITS_W];
     end
 
     // PORTS
@@ -209,18 +250,22 @@ module ast_prog_check #(
       end
     end
 
-    // LOOP variable ranges
-    count0 = {2'd0, loop0_count};
-    count1 = (loop1_count == 5'd0) ? {1'b0, max_abits} : {1'b0, loop1_count};
+    // LOOP variable ranges, limits first and the entries after
+    count0       = {2'd0, loop0_count};
+    count1       = (loop1_count == 5'd0) ? {1'b0, max_abits} : {1'b0, loop1_count};
+    var_high     = (count0 != 0) ? {3'd0, loop0_first} + count0 - 1'b1 : {3'd0, loop0_first};
+    bg_over_in   = (var_high > BG_LAST);
+    bg_over_out  = ({3'd0, loop0_first} > BG_LAST);
+    var_high     = (count1 != 0) ? {1'b0, loop1_first} + count1 - 1'b1 : {1'b0, loop1_first};
+    ord_over_in  = (var_high > ORDER_LAST);
+    ord_over_out = ({1'b0, loop1_first} > ORDER_LAST);
     for (n = 0; n < AST_ORDER_DEPTH; n = n + 1) begin
       entry = order[n*AST_ENTRY_BITS+:AST_ENTRY_BITS];
       ord   = entry[AST_ENT_ORD_LSB+:AST_ENT_ORD_W];
       bg    = entry[AST_ENT_BG_LSB+:AST_ENT_BG_W];
-      span0 = (in_loop0[n] && count0 != 0) ? count0 - 1'b1 : {VAR_W{1'b0}};
-      span1 = (in_loop1[n] && count1 != 0) ? count1 - 1'b1 : {VAR_W{1'b0}};
-      if (is_element[n] && bg == AST_BG_LOOPVAR && {3'd0, loop0_first} + span0 > BG_LAST)
+      if (is_element[n] && bg == AST_BG_LOOPVAR && (in_loop0[n] ? bg_over_in : bg_over_out))
         err_loop = 1'b1;
-      if (is_element[n] && ord == AST_ORD_LOOPVAR && {1'b0, loop1_first} + span1 > ORDER_LAST)
+      if (is_element[n] && ord == AST_ORD_LOOPVAR && (in_loop1[n] ? ord_over_in : ord_over_out))
         err_loop = 1'b1;
     end
 
@@ -236,30 +281,36 @@ module ast_prog_check #(
       end
     end
 
-    // ORDER, per enabled group
+    // ORDER limits over the enabled groups, inside and outside an order loop
+    var_bad_in   = 1'b0;
+    var_bad_out  = 1'b0;
+    pow2_bad_in  = 1'b0;
+    pow2_bad_out = 1'b0;
+    gray_bad     = 1'b0;
+    var_low      = {1'b0, loop1_first};
+    for (g = 0; g < AST_MAX_GROUPS; g = g + 1) begin
+      count1 = (loop1_count == 5'd0) ? {1'b0, group_abits[g*ABITS_W+:ABITS_W]} :
+          {1'b0, loop1_count};
+      var_high = (count1 != 0) ? {1'b0, loop1_first} + count1 - 1'b1 : {1'b0, loop1_first};
+      if (group_en[g]) begin
+        width = group_abits[g*ABITS_W+:ABITS_W];
+        if (!group_rows_pow2[g]) gray_bad = 1'b1;
+        if (var_loop_bad(var_low, var_high, group_rows_pow2[g], width)) var_bad_in = 1'b1;
+        if (var_loop_bad(var_low, var_low, group_rows_pow2[g], width)) var_bad_out = 1'b1;
+        if (var_high >= {1'b0, width}) pow2_bad_in = 1'b1;
+        if (var_low >= {1'b0, width}) pow2_bad_out = 1'b1;
+      end
+    end
+
+    // ORDER, per entry
     err_order = 1'b0;
     for (n = 0; n < AST_ORDER_DEPTH; n = n + 1) begin
       entry = order[n*AST_ENTRY_BITS+:AST_ENTRY_BITS];
       ord   = entry[AST_ENT_ORD_LSB+:AST_ENT_ORD_W];
-      for (g = 0; g < AST_MAX_GROUPS; g = g + 1) begin
-        count1 = (loop1_count == 5'd0) ? {1'b0, group_abits[g*ABITS_W+:ABITS_W]} :
-            {1'b0, loop1_count};
-        span1 = (in_loop1[n] && count1 != 0) ? count1 - 1'b1 : {VAR_W{1'b0}};
-        var_low = {1'b0, loop1_first};
-        var_high = var_low + span1;
-        if (ord == AST_ORD_LOOPVAR) begin
-          may_gray   = (var_low <= 6'd5) && (var_high >= 6'd4);
-          may_pow2   = (var_low <= 6'd3) && (var_high >= 6'd3);
-          pow2_i_max = 6'd3;
-        end else begin
-          may_gray   = (ord == AST_ORD_GRAY) || (ord == AST_ORD_CA);
-          may_pow2   = (ord == AST_ORD_POW2);
-          pow2_i_max = var_high;
-        end
-        if (is_element[n] && group_en[g]) begin
-          if (may_gray && !group_rows_pow2[g]) err_order = 1'b1;
-          if (may_pow2 && pow2_i_max >= {1'b0, group_abits[g*ABITS_W+:ABITS_W]}) err_order = 1'b1;
-        end
+      if (is_element[n]) begin
+        if (ord == AST_ORD_LOOPVAR && (in_loop1[n] ? var_bad_in : var_bad_out)) err_order = 1'b1;
+        if ((ord == AST_ORD_GRAY || ord == AST_ORD_CA) && gray_bad) err_order = 1'b1;
+        if (ord == AST_ORD_POW2 && (in_loop1[n] ? pow2_bad_in : pow2_bad_out)) err_order = 1'b1;
       end
     end
 
@@ -288,11 +339,13 @@ module ast_prog_check #(
       end
     end
 
-    // transparent form, content polarity tracked from 0
-    form_ok     = 1'b1;
-    content     = 1'b0;
-    order_set   = 1'b0;
-    first_order = 3'd0;
+    // Transparent form. In a program of this form the content polarity before
+    // an element is the polarity of the last op of the element before it, so
+    // every entry is checked against its neighbour instead of a running state.
+    form_ok  = 1'b1;
+    content  = 1'b0;
+    prev_ord = 3'd0;
+    prev_pa  = 1'b0;
     for (n = 0; n < AST_ORDER_DEPTH; n = n + 1) begin
       entry    = order[n*AST_ENTRY_BITS+:AST_ENTRY_BITS];
       ord      = entry[AST_ENT_ORD_LSB+:AST_ENT_ORD_W];
@@ -300,21 +353,21 @@ module ast_prog_check #(
       op_count = elem[0+:AST_OPCNT_W];
       op0      = elem[AST_OPCNT_W+:AST_OP_W];
       op1      = elem[AST_OPCNT_W+AST_OP_W+:AST_OP_W];
+      last_pa  = (op_count == 3'd2) ? op1[AST_OP_PA_BIT] : op0[AST_OP_PA_BIT];
       if (active[n]) begin
         if (!is_element[n]) form_ok = 1'b0;
         if (ord == AST_ORD_LOOPVAR || entry[AST_ENT_INV_BIT]) form_ok = 1'b0;
         if (ord == AST_ORD_ROWFAST || ord == AST_ORD_POW2 || ord == 3'd6) form_ok = 1'b0;
-        if (order_set && ord != first_order) form_ok = 1'b0;
-        order_set   = 1'b1;
-        first_order = ord;
+        if (n > 0 && ord != prev_ord) form_ok = 1'b0;
         if (op_count != 3'd1 && op_count != 3'd2) form_ok = 1'b0;
         if (!op0[AST_OP_RD_BIT] || op0[AST_OP_CLS_LSB+:2] != AST_CLS_ALL) form_ok = 1'b0;
-        if (op0[AST_OP_PA_BIT] != content) form_ok = 1'b0;
-        if (op_count == 3'd2) begin
-          if (op1[AST_OP_RD_BIT] || op1[AST_OP_CLS_LSB+:2] != AST_CLS_ALL) form_ok = 1'b0;
-          content = op1[AST_OP_PA_BIT];
-        end
+        if (op0[AST_OP_PA_BIT] != prev_pa) form_ok = 1'b0;
+        if (op_count == 3'd2 && (op1[AST_OP_RD_BIT] || op1[AST_OP_CLS_LSB+:2] != AST_CLS_ALL))
+          form_ok = 1'b0;
       end
+      if (last_active[n] && last_pa) content = 1'b1;
+      prev_ord = ord;
+      prev_pa  = last_pa;
     end
     transp_ok  = form_ok && !content;
 

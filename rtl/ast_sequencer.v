@@ -108,6 +108,27 @@ module ast_sequencer #(
   localparam [AST_MAX_PORTS-1:0] EXIST_PORTS = (1 << NUM_PORTS) - 1;
 
   // --------------------------------------------------------------------------
+  // Counts
+  // --------------------------------------------------------------------------
+  localparam integer COUNT_BYTES = 4;
+
+  // A 32-bit count is decremented by bytes, each borrowing from the zero test
+  // of the bytes below it, so no path ripples through all 32 bits.
+  function [31:0] count_minus_one;
+    input [31:0] value;
+    integer part;
+    reg borrow;
+    begin
+      count_minus_one = value;
+      borrow = 1'b1;
+      for (part = 0; part < COUNT_BYTES; part = part + 1) begin
+        count_minus_one[part*8+:8] = value[part*8+:8] - {7'd0, borrow};
+        borrow = borrow && (value[part*8+:8] == 8'd0);
+      end
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Group constants
   // --------------------------------------------------------------------------
   wire [AST_MAX_GROUPS*AST_MAX_PORTS-1:0] tab_ports;
@@ -259,6 +280,32 @@ module ast_sequencer #(
   wire pass_go = grant || resume_continue || resume_rerun;
 
   // --------------------------------------------------------------------------
+  // Pause lengths
+  // --------------------------------------------------------------------------
+  // The pause registers are copied here one cycle late with their last count
+  // precomputed, so no pause load sees a 32-bit decrement. The copy is current
+  // whenever it is used, because a pause is taken at least one cycle after the
+  // start edge and PAUSE0 and PAUSE1 cannot be written while busy.
+  reg [31:0] pause0_last;
+  reg [31:0] pause1_last;
+  reg        pause0_set;
+  reg        pause1_set;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pause0_last <= 32'd0;
+      pause1_last <= 32'd0;
+      pause0_set  <= 1'b0;
+      pause1_set  <= 1'b0;
+    end else begin
+      pause0_last <= count_minus_one(cfg_pause0);
+      pause1_last <= count_minus_one(cfg_pause1);
+      pause0_set  <= (cfg_pause0 != 32'd0);
+      pause1_set  <= (cfg_pause1 != 32'd0);
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Issue decision
   // --------------------------------------------------------------------------
   wire running = (state == ST_RUN);
@@ -268,8 +315,8 @@ module ast_sequencer #(
   wire [AST_OPCNT_W-1:0] cur_ops = cur_element[0+:AST_OPCNT_W];
   wire [AST_OPIDX_W-1:0] op_next_index = op_index_is + 3'd1;
   wire cur_addr_done = cur_valid && (op_next_index == cur_ops);
-  wire [31:0] head_pause_len = head_pause_sel ? cfg_pause1 : cfg_pause0;
-  wire head_pauses = head_pause && (head_pause_len != 32'd0);
+  wire [31:0] head_pause_last = head_pause_sel ? pause1_last : pause0_last;
+  wire head_pauses = head_pause && (head_pause_sel ? pause1_set : pause0_set);
   wire want_head = !issue_done && (cur_valid ? (cur_addr_done && ag_last) : !pausing);
   wire pause_over = pausing && (pause_count == 32'd0);
 
@@ -433,7 +480,7 @@ module ast_sequencer #(
       // timeout, which covers each load of a group without the late stop_hit
       // and command paths behind group_next.
       if (state != ST_WAIT || timeout) grant_count <= cfg_grant_timeout;
-      else if (grant_count != 32'd0) grant_count <= grant_count - 32'd1;
+      else if (grant_count != 32'd0) grant_count <= count_minus_one(grant_count);
       if (state == ST_ABORT && abort_count != 3'd0) abort_count <= abort_count - 3'd1;
       if (group_end) done_ports <= done_ports_next;
       if (timeout) st_timeout <= 1'b1;
@@ -476,9 +523,9 @@ module ast_sequencer #(
 
       if (take_pause) begin
         pausing     <= 1'b1;
-        pause_count <= head_pause_len - 32'd1;
+        pause_count <= head_pause_last;
       end else if (issue_en && pausing && pause_count != 32'd0) begin
-        pause_count <= pause_count - 32'd1;
+        pause_count <= count_minus_one(pause_count);
       end
 
       if (take_end) issue_done <= 1'b1;

@@ -46,7 +46,11 @@ module ast_sequencer_chk (
     input logic         issue_done,
     input logic         head_valid,
     input logic         take_pause,
-    input logic [ 31:0] head_pause_len,
+    input logic         head_pause_sel,
+    input logic [ 31:0] pause0_last,
+    input logic [ 31:0] pause1_last,
+    input logic         pause0_set,
+    input logic         pause1_set,
     input logic         pausing,
     input logic         cur_valid,
     input logic         cur_addr_done,
@@ -84,7 +88,7 @@ module ast_sequencer_chk (
 
       if (take_pause) begin
         pause_open <= 1'b1;
-        pause_len  <= head_pause_len;
+        pause_len  <= head_pause_sel ? cfg_pause1 : cfg_pause0;
         pause_gap  <= 32'd0;
       end else if (pause_open && op_valid_is) begin
         pause_open <= 1'b0;
@@ -190,6 +194,12 @@ module ast_sequencer_chk (
   // --------------------------------------------------------------------------
   // Pauses
   // --------------------------------------------------------------------------
+  // the sequencer's late copy of the pause registers matches them in a pass
+  a_pause_copy :
+  assert property (running |-> pause0_last == cfg_pause0 - 32'd1 &&
+      pause1_last == cfg_pause1 - 32'd1 && pause0_set == (cfg_pause0 != 32'd0) &&
+      pause1_set == (cfg_pause1 != 32'd0));
+
   a_pause_not_long :
   assert property (pause_open && !op_valid_is |-> pause_gap < pause_len);
   a_pause_exact :
