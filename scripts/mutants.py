@@ -8,6 +8,10 @@ draw   picks lines with shuf and writes the mutant table, adding rows only
 run    applies every mutant to a copy of rtl/ and runs its test
 check  runs the rows of the units given with --units and fails on a survivor
 
+The added test column of the table replaces the drawn test of a survivor.
+It may also say "equivalent" (a formal equivalence check of the mutated
+module) or "waived: <reason>" (at most two rows).
+
 A line is control logic when it holds a condition, a comparison or a logical
 operator, or when it assigns a state, counter, pointer or flag register (the
 name holds state, count, cnt, ptr, valid, req, ack, busy, done or grant, or
@@ -240,7 +244,8 @@ def applicable(text, reset, names):
 # ----------------------------------------------------------------------------
 # Table
 # ----------------------------------------------------------------------------
-COLUMNS = ["Id", "Unit", "File", "Line", "Class", "Operator", "Old text", "New text", "Test"]
+COLUMNS = ["Id", "Unit", "File", "Line", "Class", "Operator", "Old text", "New text", "Test", "Added test"]
+OLD_COLUMNS = COLUMNS[:-1]
 
 
 def rtl_files(root):
@@ -270,14 +275,16 @@ def read_table():
     rows = []
     current = None
     for line in TABLE.read_text().splitlines():
-        if line.startswith("   * - "):
-            current = [line[7:]]
+        if line.startswith("   * -"):
+            current = [line[6:].strip()]
             rows.append(current)
-        elif line.startswith("     - ") and current is not None:
-            current.append(line[7:])
+        elif line.startswith("     -") and current is not None:
+            current.append(line[6:].strip())
     rows = rows[1:]
     parsed = []
     for cells in rows:
+        if len(cells) == len(OLD_COLUMNS):
+            cells = cells + [""]
         if len(cells) != len(COLUMNS):
             raise ValueError(f"table row with {len(cells)} cells: {cells}")
         row = dict(zip(COLUMNS, cells))
@@ -315,6 +322,17 @@ def write_table(rows):
         "each class. The test column names the test that must fail with the",
         "mutant applied.",
         "",
+        "A mutant that survives its test is given a new or stronger test instead",
+        "of a new draw. The added test column then names the test that must fail,",
+        "and the runs use it in place of the test column, which keeps the drawn",
+        "value. The column is edited by hand and kept by later draws. It can also",
+        "hold one of two other entries:",
+        "",
+        "* ``equivalent``, where the run proves the mutated module equivalent to",
+        "  the unchanged one by a formal equivalence check instead of a test.",
+        "* ``waived:`` and a reason, where a surviving test is accepted. At most",
+        "  two rows may be waived.",
+        "",
         "The following table lists the mutants.",
         "",
         ".. list-table::",
@@ -326,10 +344,11 @@ def write_table(rows):
         out.append("     - " + column)
     for row in rows:
         cells = [row["Id"], row["Unit"], row["File"], str(row["Line"]), row["Class"],
-                 row["Operator"], literal(row["Old text"]), literal(row["New text"]), row["Test"]]
+                 row["Operator"], literal(row["Old text"]), literal(row["New text"]), row["Test"],
+                 row.get("Added test", "")]
         out.append("   * - " + cells[0])
         for cell in cells[1:]:
-            out.append("     - " + cell)
+            out.append(("     - " + cell).rstrip())
     TABLE.parent.mkdir(parents=True, exist_ok=True)
     TABLE.write_text("\n".join(out) + "\n")
 
@@ -365,10 +384,28 @@ def test_for(unit, text):
     return UNIT_TEST[unit]
 
 
+def prune(rows):
+    """Drop the rows whose line is gone, the only reason a row may leave."""
+    kept = []
+    for row in rows:
+        path = ROOT / row["File"]
+        lines = path.read_text().splitlines() if path.exists() else []
+        index, where = locate(lines, row)
+        if index is None:
+            print(f"{row['Id']} leaves the table: {where} in {row['File']}")
+            continue
+        kept.append(row)
+    return kept
+
+
 def draw(args):
     rows = read_table()
+    if args.prune:
+        rows = prune(rows)
     if len(rows) >= args.count:
-        print(f"table already holds {len(rows)} rows, nothing drawn")
+        if args.prune:
+            write_table(rows)
+        print(f"table holds {len(rows)} rows, nothing drawn")
         return 0
     used = {(row["File"], row["Old text"]) for row in rows}
     candidates = {"control": {}, "datapath": {}}
@@ -400,7 +437,7 @@ def draw(args):
         keys = sorted(candidates[kind])
         for key in shuf(keys, want[kind], source):
             drawn.append((kind, key))
-    next_id = len(rows) + 1
+    next_id = max((int(row["Id"][1:]) for row in rows), default=0) + 1
     for number, (kind, key) in enumerate(drawn):
         path, line_number = key.rsplit(":", 1)
         line, options = candidates[kind][key]
@@ -409,7 +446,7 @@ def draw(args):
         rows.append({
             "Id": f"m{next_id:02d}", "Unit": unit, "File": path, "Line": int(line_number),
             "Class": kind, "Operator": name, "Old text": line.strip(),
-            "New text": mutated.strip(), "Test": test_for(unit, line),
+            "New text": mutated.strip(), "Test": test_for(unit, line), "Added test": "",
         })
         next_id += 1
     write_table(rows)
@@ -485,9 +522,85 @@ def snapshot_rtl():
     return snapshot
 
 
+EQUIVALENT = "equivalent"
+WAIVED = "waived:"
+MAX_WAIVED = 2
+YOSYS = os.environ.get("YOSYS", "yosys")
+
+
+def test_of(row):
+    added = row.get("Added test", "")
+    if added == EQUIVALENT:
+        return EQUIVALENT
+    if not added or added.startswith(WAIVED):
+        return row["Test"]
+    return added
+
+
+def waiver_of(row):
+    added = row.get("Added test", "")
+    return added[len(WAIVED):].strip() if added.startswith(WAIVED) else ""
+
+
+# ----------------------------------------------------------------------------
+# Equivalence proof
+# ----------------------------------------------------------------------------
+INSTANCE = re.compile(r"^\s*(ast_\w+)\s*(?:#|\w+\s*\()", re.M)
+
+
+def module_files(folder, top):
+    """The files of a module and of every module below it."""
+    files, pending = [], [top]
+    while pending:
+        name = pending.pop()
+        path = folder / "rtl" / f"{name}.v"
+        if f"rtl/{name}.v" in files or not path.exists():
+            continue
+        files.append(f"rtl/{name}.v")
+        pending += INSTANCE.findall(path.read_text())
+    return files
+
+
+def prove_equivalent(folder, snapshot, row, timeout):
+    """Proves the mutated module equivalent to the unchanged one, register by register."""
+    top = pathlib.Path(row["File"]).stem
+    golden = folder / "golden"
+    shutil.copytree(snapshot, golden / "rtl")
+    files = module_files(golden, top)
+    steps = []
+    for name, base in (("gold", golden), ("gate", folder)):
+        paths = " ".join(str(base / file) for file in files)
+        steps += [f"read_slang -I {base / 'rtl'} {paths} --top {top}", "proc", "memory", "opt_clean",
+                  "async2sync", "flatten", f"rename {top} {name}", f"design -stash {name}"]
+    steps += ["design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate",
+              "equiv_make gold gate equiv", "hierarchy -top equiv", "equiv_simple", "equiv_induct",
+              "equiv_status -assert"]
+    script = folder / "equivalence.ys"
+    script.write_text("\n".join(steps) + "\n")
+    log = folder / "equivalence.log"
+    start = time.monotonic()
+    try:
+        with log.open("w") as handle:
+            code = subprocess.run([YOSYS, "-s", str(script)], stdout=handle, stderr=subprocess.STDOUT,
+                                  timeout=timeout).returncode
+    except subprocess.TimeoutExpired:
+        return "survived", f"equivalence proof time-out after {timeout} s", time.monotonic() - start
+    seconds = time.monotonic() - start
+    text = log.read_text(errors="replace")
+    proven = re.search(r"Of those cells (\d+) are proven and 0 are unproven", text)
+    if code == 0 and proven and "Equivalence successfully proven" in text:
+        return EQUIVALENT, f"{proven.group(1)} equivalence points proven ({', '.join(files)})", seconds
+    error = re.search(r"^ERROR:.*$", text, re.M)
+    return "survived", "equivalence not proven: " + (error.group(0)[:80] if error else "see log"), seconds
+
+
+def file_hash(path):
+    return hashlib.sha256(path.read_bytes()).hexdigest()[:12] if path.exists() else "none"
+
+
 def run_rows(rows, jobs, timeout):
     snapshot = snapshot_rtl()
-    tests = sorted({row["Test"] for row in rows})
+    tests = sorted({test_of(row) for row in rows} - {EQUIVALENT})
     baseline = {}
 
     def base(test):
@@ -500,35 +613,92 @@ def run_rows(rows, jobs, timeout):
         folder = BUILD / row["Id"]
         make_copy(folder, snapshot)
         path = folder / row["File"]
+        test = test_of(row)
+        result = {"test": test, "hash": file_hash(path), "line": "-", "seconds": 0.0}
+        if not path.exists():
+            return row["Id"], dict(result, outcome="line gone", detail="file gone")
         lines = path.read_text().splitlines(keepends=True)
         index, where = locate([line.rstrip("\n") for line in lines], row)
         if index is None:
-            return row["Id"], "line gone", where, 0.0
-        if not baseline[row["Test"]][0].startswith("PASS"):
-            return row["Id"], "not run", "test fails without the mutant: " + baseline[row["Test"]][0], 0.0
+            return row["Id"], dict(result, outcome="line gone", detail=where)
+        result["line"] = str(index + 1)
+        indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+        if test == EQUIVALENT:
+            lines[index] = indent + row["New text"] + "\n"
+            path.write_text("".join(lines))
+            outcome, detail, seconds = prove_equivalent(folder, snapshot, row, timeout)
+            return row["Id"], dict(result, outcome=outcome, detail=detail, seconds=seconds)
+        if not baseline[test][0].startswith("PASS"):
+            return row["Id"], dict(result, outcome="not run",
+                                   detail="test fails without the mutant: " + baseline[test][0])
         indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
         lines[index] = indent + row["New text"] + "\n"
         path.write_text("".join(lines))
-        line, text, seconds = run_test(folder, row["Test"], timeout)
+        line, text, seconds = run_test(folder, test, timeout)
         outcome, detail = classify(line, text)
-        if where != "at line":
-            detail = f"{detail} ({where})"
-        return row["Id"], outcome, detail, seconds
+        if outcome == "survived" and waiver_of(row):
+            outcome, detail = "waived", waiver_of(row)
+        return row["Id"], dict(result, outcome=outcome, detail=detail, seconds=seconds)
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         for test, line, seconds in pool.map(base, tests):
             baseline[test] = (line, seconds)
             print(f"baseline {test}: {line} ({seconds:.0f} s)", flush=True)
         results = {}
-        for identifier, outcome, detail, seconds in pool.map(mutant, rows):
-            results[identifier] = (outcome, detail, seconds)
-            print(f"{identifier}: {outcome}, {detail} ({seconds:.0f} s)", flush=True)
+        for identifier, result in pool.map(mutant, rows):
+            results[identifier] = result
+            print(f"{identifier}: {result['outcome']}, {result['detail']} "
+                  f"({result['test']}, line {result['line']}, {result['seconds']:.0f} s)", flush=True)
     return baseline, results
 
 
-def write_results(rows, baseline, results):
+# ----------------------------------------------------------------------------
+# Results file
+# ----------------------------------------------------------------------------
+RESULT_COLUMNS = ["Id", "Test run", "Line", "File hash", "Outcome", "Detail", "Seconds"]
+BASE_COLUMNS = ["Test", "Result", "Seconds"]
+OUTCOMES = ("killed", EQUIVALENT, "waived", "survived", "no-kill", "not run", "line gone")
+PASSING = ("killed", EQUIVALENT, "waived")
+
+
+def list_tables(path):
+    """Rows of every list-table of an RST file, as lists of cells."""
+    tables = []
+    current = None
+    for line in path.read_text().splitlines() if path.exists() else []:
+        if line.startswith(".. list-table::"):
+            current = []
+            tables.append(current)
+        elif line.startswith("   * -") and current is not None:
+            current.append([line[6:].strip()])
+        elif line.startswith("     -") and current:
+            current[-1].append(line[6:].strip())
+    return tables
+
+
+def read_results():
+    tables = list_tables(RESULTS)
+    results, baseline = {}, {}
+    if len(tables) >= 2 and tables[0] and tables[0][0] == RESULT_COLUMNS:
+        for cells in tables[0][1:]:
+            row = dict(zip(RESULT_COLUMNS, cells))
+            results[row["Id"]] = {"test": row["Test run"], "line": row["Line"], "hash": row["File hash"],
+                                  "outcome": row["Outcome"], "detail": row["Detail"],
+                                  "seconds": float(row["Seconds"])}
+        for cells in tables[1][1:]:
+            row = dict(zip(BASE_COLUMNS, cells))
+            baseline[row["Test"]] = (row["Result"], float(row["Seconds"]))
+    return baseline, results
+
+
+def rst_text(text):
+    return text.replace("`", "'").replace("*", "\\*")
+
+
+def write_results(rows, baseline, results, timeout):
     counts = {}
-    for outcome, _, _ in results.values():
+    for row in rows:
+        outcome = results[row["Id"]]["outcome"]
         counts[outcome] = counts.get(outcome, 0) + 1
     out = [
         ".. " + "=" * 75,
@@ -548,6 +718,15 @@ def write_results(rows, baseline, results):
         "A mutant is killed when its test fails by an assertion, a check or the",
         "cycle watchdog of the testbench. A build error or a wall-clock time-out is",
         "no kill. A mutant whose test already fails on the unchanged RTL is not run.",
+        "The test run is the added test of the table where one is given. A row",
+        "marked equivalent is proved by a formal equivalence check of its module,",
+        "register by register, and a waived row that survives is listed as waived.",
+        f"Every test ran with a wall-clock limit of {timeout} s.",
+        "",
+        "The line is where the mutant was applied, after moved lines were found",
+        "again by their text. The file hash is the start of the SHA-256 of the",
+        "unchanged RTL file, so ``scripts/mutants.py run --changed`` can rerun the",
+        "rows whose file changed since.",
         "",
         "The following table counts the outcomes.",
         "",
@@ -555,56 +734,89 @@ def write_results(rows, baseline, results):
         "Outcome        Rows",
         "=============  =====",
     ]
-    for outcome in ("killed", "survived", "no-kill", "not run", "line gone"):
+    for outcome in OUTCOMES:
         out.append(f"{outcome:<13}  {counts.get(outcome, 0):>5}")
     out += ["=============  =====", "", "The following table gives each mutant's outcome.", "",
-            ".. list-table::", "   :header-rows: 1", "",
-            "   * - Id", "     - Test", "     - Outcome", "     - Detail", "     - Seconds"]
+            ".. list-table::", "   :header-rows: 1", ""]
+    out.append("   * - " + RESULT_COLUMNS[0])
+    out += ["     - " + column for column in RESULT_COLUMNS[1:]]
     for row in rows:
-        outcome, detail, seconds = results[row["Id"]]
-        detail = detail.replace("`", "'").replace("*", "\\*")
-        out += [f"   * - {row['Id']}", f"     - {row['Test']}", f"     - {outcome}",
-                f"     - {detail}", f"     - {seconds:.0f}"]
+        result = results[row["Id"]]
+        cells = [row["Id"], result["test"], result["line"], result["hash"], result["outcome"],
+                 rst_text(result["detail"])[:110], f"{result['seconds']:.0f}"]
+        out.append("   * - " + cells[0])
+        out += ["     - " + cell for cell in cells[1:]]
     out += ["", "Tests without mutants", "=====================", "",
             "The following table gives each test's result on the unchanged RTL.", "",
             ".. list-table::", "   :header-rows: 1", "",
-            "   * - Test", "     - Result", "     - Seconds"]
+            "   * - " + BASE_COLUMNS[0]] + ["     - " + column for column in BASE_COLUMNS[1:]]
     for test, (line, seconds) in sorted(baseline.items()):
-        out += [f"   * - {test}", f"     - {line.replace('*', chr(92) + '*')}", f"     - {seconds:.0f}"]
+        out += [f"   * - {test}", f"     - {rst_text(line)}", f"     - {seconds:.0f}"]
     RESULTS.write_text("\n".join(out) + "\n")
 
 
+def changed_rows(rows, results):
+    changed = []
+    for row in rows:
+        previous = results.get(row["Id"])
+        if (previous is None or previous["hash"] != file_hash(ROOT / row["File"])
+                or previous["test"] != test_of(row)):
+            changed.append(row)
+    return changed
+
+
 def run(args):
-    rows = read_table()
-    if not rows:
+    table = read_table()
+    if not table:
         print("FAIL mutants: the table is empty or missing")
         return 1
+    old_baseline, old_results = read_results()
+    rows = table
     if args.ids:
-        rows = [row for row in rows if row["Id"] in args.ids.split(",")]
+        rows = [row for row in table if row["Id"] in args.ids.split(",")]
+    elif args.changed:
+        rows = changed_rows(table, old_results)
+        print(f"{len(rows)} rows with a changed file or test: {' '.join(row['Id'] for row in rows)}")
+    if not rows:
+        return 0
     baseline, results = run_rows(rows, min(args.jobs, MAX_JOBS), args.timeout)
-    if not args.ids:
-        write_results(rows, baseline, results)
-    survived = [identifier for identifier, value in results.items() if value[0] == "survived"]
-    killed = sum(1 for value in results.values() if value[0] == "killed")
-    print(f"{len(rows)} mutants: {killed} killed, {len(survived)} survived, "
-          f"{len(rows) - killed - len(survived)} neither")
+    merged = dict(old_results)
+    merged.update(results)
+    merged_baseline = dict(old_baseline)
+    merged_baseline.update(baseline)
+    if all(row["Id"] in merged for row in table):
+        used = {test_of(row) for row in table}
+        write_results(table, {test: value for test, value in merged_baseline.items() if test in used},
+                      merged, args.timeout)
+    else:
+        print("results.rst not written: some rows have never run")
+    counts = {}
+    for result in results.values():
+        counts[result["outcome"]] = counts.get(result["outcome"], 0) + 1
+    print(f"{len(rows)} mutants run: " + ", ".join(f"{counts.get(name, 0)} {name}" for name in OUTCOMES))
     return 0
 
 
 def check(args):
     units = set(args.units.split())
-    rows = [row for row in read_table() if row["Unit"] in units]
+    table = read_table()
+    rows = [row for row in table if row["Unit"] in units]
     if not units or not rows:
         print("FAIL mutants-ci: no unit marked as in CI, or no row of those units")
+        return 1
+    waived = [row["Id"] for row in table if waiver_of(row)]
+    if len(waived) > MAX_WAIVED:
+        print(f"FAIL mutants-ci: {len(waived)} rows waived ({' '.join(waived)}), at most {MAX_WAIVED} may be")
         return 1
     baseline, results = run_rows(rows, min(args.jobs, MAX_JOBS), args.timeout)
     failed = 0
     for row in rows:
-        outcome, detail, _ = results[row["Id"]]
-        status = "PASS" if outcome == "killed" else "FAIL"
+        result = results[row["Id"]]
+        status = "PASS" if result["outcome"] in PASSING else "FAIL"
         failed += status == "FAIL"
-        print(f"{status} mutant {row['Id']} {row['Unit']} {row['Test']}: {outcome}, {detail}")
-    print(f"{len(rows) - failed} killed, {failed} not killed")
+        print(f"{status} mutant {row['Id']} {row['Unit']} {result['test']}: "
+              f"{result['outcome']}, {result['detail']}")
+    print(f"{len(rows) - failed} killed, proven equivalent or waived, {failed} failed")
     return 1 if failed else 0
 
 
@@ -613,12 +825,15 @@ def main():
     commands = parser.add_subparsers(dest="command", required=True)
     command = commands.add_parser("draw")
     command.add_argument("--count", type=int, default=30)
+    command.add_argument("--prune", action="store_true", help="drop rows whose line is gone first")
     for name in ("run", "check"):
         command = commands.add_parser(name)
         command.add_argument("--jobs", type=int, default=MAX_JOBS)
-        command.add_argument("--timeout", type=int, default=300)
+        command.add_argument("--timeout", type=int, default=120)
         if name == "run":
-            command.add_argument("--ids", default="")
+            command.add_argument("--ids", default="", help="comma-separated ids to rerun")
+            command.add_argument("--changed", action="store_true",
+                                 help="rerun the rows whose file or test changed since results.rst")
         else:
             command.add_argument("--units", default="")
     args = parser.parse_args()
