@@ -18,9 +18,12 @@ module ast_access (
     rst_done,
     bus_valid,
     bus_write,
+    bus_write_next,
     bus_addr,
+    bus_addr_next,
     bus_wdata,
     bus_strb,
+    bus_strb_next,
     bus_rdata,
     bus_err,
     tdr_req,
@@ -52,9 +55,12 @@ module ast_access (
   input wire rst_done;
   output wire bus_valid;
   output wire bus_write;
+  output wire bus_write_next;
   output wire [AST_PADDR_W-1:WORD_LSB] bus_addr;
+  output wire [AST_PADDR_W-1:WORD_LSB] bus_addr_next;
   output wire [AST_REG_W-1:0] bus_wdata;
   output wire [AST_STRB_W-1:0] bus_strb;
+  output wire [AST_STRB_W-1:0] bus_strb_next;
   input wire [AST_REG_W-1:0] bus_rdata;
   input wire bus_err;
   input wire tdr_req;
@@ -91,18 +97,18 @@ module ast_access (
   reg [AST_REG_W-1:0] wdata_q;
   reg [AST_STRB_W-1:0] strb_q;
 
+  // The register file decodes the address, direction and strobes as they are loaded
+  // here, so its selects are flops aligned with addr_q and write_q.
+  wire write_next = apb_load ? pwrite : tdr_write_next;
+  wire [AST_PADDR_W-1:WORD_LSB] addr_next =
+      apb_load ? paddr[AST_PADDR_W-1:WORD_LSB] : tdr_addr_next;
+  wire [AST_STRB_W-1:0] strb_next = apb_load ? pstrb : {AST_STRB_W{1'b1}};
+
   always @(posedge clk) begin
-    if (apb_load) begin
-      write_q <= pwrite;
-      addr_q  <= paddr[AST_PADDR_W-1:WORD_LSB];
-      wdata_q <= pwdata;
-      strb_q  <= pstrb;
-    end else begin
-      write_q <= tdr_write_next;
-      addr_q  <= tdr_addr_next;
-      wdata_q <= tdr_wdata_next;
-      strb_q  <= {AST_STRB_W{1'b1}};
-    end
+    write_q <= write_next;
+    addr_q  <= addr_next;
+    strb_q  <= strb_next;
+    wdata_q <= apb_load ? pwdata : tdr_wdata_next;
   end
 
   // an access phase follows a setup phase and every waited access phase
@@ -122,6 +128,9 @@ module ast_access (
   assign bus_valid = apb_access | tdr_grant;
   assign bus_write = write_q;
   assign bus_addr = addr_q;
+  assign bus_write_next = write_next;
+  assign bus_addr_next = addr_next;
+  assign bus_strb_next = strb_next;
   assign bus_wdata = wdata_q;
   assign bus_strb = strb_q;
 

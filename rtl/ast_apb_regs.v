@@ -13,9 +13,12 @@ module ast_apb_regs #(
     rst_n,
     bus_valid,
     bus_write,
+    bus_write_next,
     bus_addr,
+    bus_addr_next,
     bus_wdata,
     bus_strb,
+    bus_strb_next,
     bus_rdata,
     bus_err,
     por_start,
@@ -157,9 +160,15 @@ module ast_apb_regs #(
   // register bus
   input wire bus_valid;
   input wire bus_write;
+  input wire bus_write_next;
+  // the selects come from bus_addr_next, and bus_addr only indexes within one
+  // verilator lint_off UNUSEDSIGNAL
   input wire [AST_PADDR_W-1:WORD_LSB] bus_addr;
+  // verilator lint_on UNUSEDSIGNAL
+  input wire [AST_PADDR_W-1:WORD_LSB] bus_addr_next;
   input wire [AST_REG_W-1:0] bus_wdata;
   input wire [AST_STRB_W-1:0] bus_strb;
+  input wire [AST_STRB_W-1:0] bus_strb_next;
   output reg [AST_REG_W-1:0] bus_rdata;
   output wire bus_err;
 
@@ -259,53 +268,152 @@ module ast_apb_regs #(
     end
   endfunction
 
-  wire sel_id = is_word(bus_addr, AST_REG_ID);
-  wire sel_ctrl = is_word(bus_addr, AST_REG_CTRL);
-  wire sel_status = is_word(bus_addr, AST_REG_STATUS);
-  wire sel_port_en = is_word(bus_addr, AST_REG_PORT_EN);
-  wire sel_untested = is_word(bus_addr, AST_REG_UNTESTED);
-  wire sel_blocked = is_word(bus_addr, AST_REG_BLOCKED);
-  wire sel_timeout = is_word(bus_addr, AST_REG_GRANT_TIMEOUT);
-  wire sel_pause0 = is_word(bus_addr, AST_REG_PAUSE0);
-  wire sel_pause1 = is_word(bus_addr, AST_REG_PAUSE1);
-  wire sel_loop0 = is_word(bus_addr, AST_REG_LOOP0);
-  wire sel_loop1 = is_word(bus_addr, AST_REG_LOOP1);
-  wire sel_mask0 = is_word(bus_addr, AST_REG_MASK0);
-  wire sel_mask1 = is_word(bus_addr, AST_REG_MASK1);
-  wire sel_mask2 = is_word(bus_addr, AST_REG_MASK2);
-  wire sel_seed = is_word(bus_addr, AST_REG_SEED);
-  wire sel_order = (bus_addr[AST_PADDR_W-1:ORDER_SEL_LSB] ==
-                    AST_REG_ORDER0[AST_PADDR_W-1:ORDER_SEL_LSB]);
-  wire sel_skip_lo = is_word(bus_addr, AST_REG_SKIP_LO);
-  wire sel_skip_hi = is_word(bus_addr, AST_REG_SKIP_HI);
-  wire sel_resume_lo = is_word(bus_addr, AST_REG_RESUME_LO);
-  wire sel_resume_hi = is_word(bus_addr, AST_REG_RESUME_HI);
-  wire sel_fail_info = is_word(bus_addr, AST_REG_FAIL_INFO);
-  wire sel_fail_addr = is_word(bus_addr, AST_REG_FAIL_ADDR);
-  wire sel_fail_bits0 = is_word(bus_addr, AST_REG_FAIL_BITS0);
-  wire sel_fail_bits1 = is_word(bus_addr, AST_REG_FAIL_BITS1);
-  wire sel_fail_bits2 = is_word(bus_addr, AST_REG_FAIL_BITS2);
-  wire sel_fail_pos_lo = is_word(bus_addr, AST_REG_FAIL_POS_LO);
-  wire sel_fail_pos_hi = is_word(bus_addr, AST_REG_FAIL_POS_HI);
-  wire sel_fail_pop = is_word(bus_addr, AST_REG_FAIL_POP);
-
-  wire sel_fail_total = (bus_addr[AST_PADDR_W-1:COUNT_SEL_LSB] ==
-                         AST_REG_FAIL_TOTAL0[AST_PADDR_W-1:COUNT_SEL_LSB]);
-  wire sel_fail_rows = (bus_addr[AST_PADDR_W-1:COUNT_SEL_LSB] ==
-                        AST_REG_FAIL_ROWS0[AST_PADDR_W-1:COUNT_SEL_LSB]);
-  wire sel_io_select = is_word(bus_addr, AST_REG_IO_SELECT);
-  wire sel_count_clear = is_word(bus_addr, AST_REG_COUNT_CLEAR);
-  wire sel_misr0 = is_word(bus_addr, AST_REG_MISR0);
-  wire sel_misr1 = is_word(bus_addr, AST_REG_MISR1);
-  wire sel_misr2 = is_word(bus_addr, AST_REG_MISR2);
-  wire sel_tr_ctrl = is_word(bus_addr, AST_REG_TR_CTRL);
-  wire sel_tr_base = is_word(bus_addr, AST_REG_TR_BASE);
-  wire sel_tr_window = is_word(bus_addr, AST_REG_TR_WINDOW);
-  wire sel_tr_status = is_word(bus_addr, AST_REG_TR_STATUS);
+  // The selects are decoded from the address the bus fields load, so they
+  // are flops that change with addr_q and the access cycle starts from them.
+  // Like the bus fields they have no reset, because an access that waited
+  // through reset completes in the first cycle after it.
+  reg sel_id;
+  reg sel_ctrl;
+  reg sel_status;
+  reg sel_port_en;
+  reg sel_untested;
+  reg sel_blocked;
+  reg sel_timeout;
+  reg sel_pause0;
+  reg sel_pause1;
+  reg sel_loop0;
+  reg sel_loop1;
+  reg sel_mask0;
+  reg sel_mask1;
+  reg sel_mask2;
+  reg sel_seed;
+  reg sel_order;
+  reg sel_skip_lo;
+  reg sel_skip_hi;
+  reg sel_resume_lo;
+  reg sel_resume_hi;
+  reg sel_fail_info;
+  reg sel_fail_addr;
+  reg sel_fail_bits0;
+  reg sel_fail_bits1;
+  reg sel_fail_bits2;
+  reg sel_fail_pos_lo;
+  reg sel_fail_pos_hi;
+  reg sel_fail_pop;
+  reg sel_fail_total;
+  reg sel_fail_rows;
+  reg sel_io_select;
+  reg sel_count_clear;
+  reg sel_misr0;
+  reg sel_misr1;
+  reg sel_misr2;
+  reg sel_tr_ctrl;
+  reg sel_tr_base;
+  reg sel_tr_window;
+  reg sel_tr_status;
+  reg sel_io_count;
+  reg [AST_ORDER_DEPTH-1:0] write_entry;
+  reg [AST_ORDER_DEPTH*AST_STRB_W-1:0] write_entry_bytes;
+  reg [AST_STRB_W-1:0] write_port_en;
+  reg [AST_STRB_W-1:0] write_pause0;
+  reg [AST_STRB_W-1:0] write_pause1;
+  reg [AST_STRB_W-1:0] write_loop0;
+  reg [AST_STRB_W-1:0] write_loop1;
+  reg [AST_STRB_W-1:0] write_tr_ctrl;
 
   // IO_COUNT0 to IO_COUNT71 at word offsets 0x80 to 0xC7
-  wire [WORD_W-1:0] io_word = bus_addr - IO_COUNT_WORD0;
-  wire sel_io_count = (bus_addr >= IO_COUNT_WORD0) && (io_word < IO_COUNT_WORDS);
+  wire [WORD_W-1:0] io_word_next = bus_addr_next - IO_COUNT_WORD0;
+  // IO_COUNT0 is word 128, so the counter index is the low word address bits
+  wire [IO_INDEX_W-1:0] io_index = bus_addr[WORD_LSB+:IO_INDEX_W];
+  wire next_in_order = (bus_addr_next[AST_PADDR_W-1:ORDER_SEL_LSB] ==
+                        AST_REG_ORDER0[AST_PADDR_W-1:ORDER_SEL_LSB]);
+  integer sel_index;
+  reg [AST_ORDER_DEPTH-1:0] next_entry;
+
+  always @(*) begin
+    for (sel_index = 0; sel_index < AST_ORDER_DEPTH; sel_index = sel_index + 1) begin
+      next_entry[sel_index] = next_in_order &&
+          (bus_addr_next[ORDER_SEL_LSB-1:WORD_LSB] == sel_index[AST_ENTRY_W-1:0]);
+    end
+  end
+
+  function [AST_STRB_W-1:0] write_bytes;
+    input write;
+    input selected;
+    input [AST_STRB_W-1:0] strb;
+    begin
+      write_bytes = (write && selected) ? strb : {AST_STRB_W{1'b0}};
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    sel_id <= is_word(bus_addr_next, AST_REG_ID);
+    sel_ctrl <= is_word(bus_addr_next, AST_REG_CTRL);
+    sel_status <= is_word(bus_addr_next, AST_REG_STATUS);
+    sel_port_en <= is_word(bus_addr_next, AST_REG_PORT_EN);
+    sel_untested <= is_word(bus_addr_next, AST_REG_UNTESTED);
+    sel_blocked <= is_word(bus_addr_next, AST_REG_BLOCKED);
+    sel_timeout <= is_word(bus_addr_next, AST_REG_GRANT_TIMEOUT);
+    sel_pause0 <= is_word(bus_addr_next, AST_REG_PAUSE0);
+    sel_pause1 <= is_word(bus_addr_next, AST_REG_PAUSE1);
+    sel_loop0 <= is_word(bus_addr_next, AST_REG_LOOP0);
+    sel_loop1 <= is_word(bus_addr_next, AST_REG_LOOP1);
+    sel_mask0 <= is_word(bus_addr_next, AST_REG_MASK0);
+    sel_mask1 <= is_word(bus_addr_next, AST_REG_MASK1);
+    sel_mask2 <= is_word(bus_addr_next, AST_REG_MASK2);
+    sel_seed <= is_word(bus_addr_next, AST_REG_SEED);
+    sel_order <= next_in_order;
+    sel_skip_lo <= is_word(bus_addr_next, AST_REG_SKIP_LO);
+    sel_skip_hi <= is_word(bus_addr_next, AST_REG_SKIP_HI);
+    sel_resume_lo <= is_word(bus_addr_next, AST_REG_RESUME_LO);
+    sel_resume_hi <= is_word(bus_addr_next, AST_REG_RESUME_HI);
+    sel_fail_info <= is_word(bus_addr_next, AST_REG_FAIL_INFO);
+    sel_fail_addr <= is_word(bus_addr_next, AST_REG_FAIL_ADDR);
+    sel_fail_bits0 <= is_word(bus_addr_next, AST_REG_FAIL_BITS0);
+    sel_fail_bits1 <= is_word(bus_addr_next, AST_REG_FAIL_BITS1);
+    sel_fail_bits2 <= is_word(bus_addr_next, AST_REG_FAIL_BITS2);
+    sel_fail_pos_lo <= is_word(bus_addr_next, AST_REG_FAIL_POS_LO);
+    sel_fail_pos_hi <= is_word(bus_addr_next, AST_REG_FAIL_POS_HI);
+    sel_fail_pop <= is_word(bus_addr_next, AST_REG_FAIL_POP);
+    sel_fail_total <= (bus_addr_next[AST_PADDR_W-1:COUNT_SEL_LSB] == AST_REG_FAIL_TOTAL0[AST_PADDR_W-1:COUNT_SEL_LSB]);
+    sel_fail_rows <= (bus_addr_next[AST_PADDR_W-1:COUNT_SEL_LSB] == AST_REG_FAIL_ROWS0[AST_PADDR_W-1:COUNT_SEL_LSB]);
+    sel_io_select <= is_word(bus_addr_next, AST_REG_IO_SELECT);
+    sel_count_clear <= is_word(bus_addr_next, AST_REG_COUNT_CLEAR);
+    sel_misr0 <= is_word(bus_addr_next, AST_REG_MISR0);
+    sel_misr1 <= is_word(bus_addr_next, AST_REG_MISR1);
+    sel_misr2 <= is_word(bus_addr_next, AST_REG_MISR2);
+    sel_tr_ctrl <= is_word(bus_addr_next, AST_REG_TR_CTRL);
+    sel_tr_base <= is_word(bus_addr_next, AST_REG_TR_BASE);
+    sel_tr_window <= is_word(bus_addr_next, AST_REG_TR_WINDOW);
+    sel_tr_status <= is_word(bus_addr_next, AST_REG_TR_STATUS);
+    sel_io_count <= (bus_addr_next >= IO_COUNT_WORD0) && (io_word_next < IO_COUNT_WORDS);
+
+    // byte writes to the program check's inputs
+    write_port_en <= write_bytes(
+        bus_write_next, is_word(bus_addr_next, AST_REG_PORT_EN), bus_strb_next
+    );
+    write_pause0 <= write_bytes(
+        bus_write_next, is_word(bus_addr_next, AST_REG_PAUSE0), bus_strb_next
+    );
+    write_pause1 <= write_bytes(
+        bus_write_next, is_word(bus_addr_next, AST_REG_PAUSE1), bus_strb_next
+    );
+    write_loop0 <= write_bytes(
+        bus_write_next, is_word(bus_addr_next, AST_REG_LOOP0), bus_strb_next
+    );
+    write_loop1 <= write_bytes(
+        bus_write_next, is_word(bus_addr_next, AST_REG_LOOP1), bus_strb_next
+    );
+    write_tr_ctrl <= write_bytes(
+        bus_write_next, is_word(bus_addr_next, AST_REG_TR_CTRL), bus_strb_next
+    );
+    for (sel_index = 0; sel_index < AST_ORDER_DEPTH; sel_index = sel_index + 1) begin
+      write_entry[sel_index] <= bus_write_next && next_entry[sel_index];
+      write_entry_bytes[sel_index*AST_STRB_W+:AST_STRB_W] <= write_bytes(
+          bus_write_next, next_entry[sel_index], bus_strb_next
+      );
+    end
+  end
 
   wire sel_read_only = sel_id | sel_status | sel_untested |
       sel_skip_lo | sel_skip_hi | sel_resume_lo | sel_resume_hi |
@@ -420,20 +528,20 @@ module ast_apb_regs #(
     io_select_next = io_select_q;
     tr_ctrl_next = tr_ctrl_q;
     tr_base_next = tr_advance ? tr_base_advanced : tr_base_q;
+    port_en_next = merge_bytes(port_en_q, bus_wdata, write_port_en) & PORT_EN_BITS;
+    pause0_next = merge_bytes(pause0_q, bus_wdata, write_pause0);
+    pause1_next = merge_bytes(pause1_q, bus_wdata, write_pause1);
+    loop0_next = merge_bytes(loop0_q, bus_wdata, write_loop0) & LOOP0_BITS;
+    loop1_next = merge_bytes(loop1_q, bus_wdata, write_loop1) & LOOP1_BITS;
+    tr_ctrl_next = merge_bytes(tr_ctrl_q, bus_wdata, write_tr_ctrl) & TR_CTRL_BITS;
     if (bus_write) begin
-      if (sel_port_en) port_en_next = merge_bytes(port_en_q, bus_wdata, bus_strb) & PORT_EN_BITS;
       if (sel_timeout) timeout_next = merge_bytes(timeout_q, bus_wdata, bus_strb);
-      if (sel_pause0) pause0_next = merge_bytes(pause0_q, bus_wdata, bus_strb);
-      if (sel_pause1) pause1_next = merge_bytes(pause1_q, bus_wdata, bus_strb);
-      if (sel_loop0) loop0_next = merge_bytes(loop0_q, bus_wdata, bus_strb) & LOOP0_BITS;
-      if (sel_loop1) loop1_next = merge_bytes(loop1_q, bus_wdata, bus_strb) & LOOP1_BITS;
       if (sel_mask0) mask0_next = merge_bytes(mask0_q, bus_wdata, bus_strb);
       if (sel_mask1) mask1_next = merge_bytes(mask1_q, bus_wdata, bus_strb);
       if (sel_mask2) mask2_next = merge_bytes(mask2_q, bus_wdata, bus_strb) & MASK2_BITS;
       if (sel_seed) seed_next = merge_bytes(seed_q, bus_wdata, bus_strb) & SEED_BITS;
       if (sel_io_select)
         io_select_next = merge_bytes(io_select_q, bus_wdata, bus_strb) & IO_SELECT_BITS;
-      if (sel_tr_ctrl) tr_ctrl_next = merge_bytes(tr_ctrl_q, bus_wdata, bus_strb) & TR_CTRL_BITS;
       if (sel_tr_base) tr_base_next = merge_bytes(tr_base_q, bus_wdata, bus_strb) & TR_BASE_BITS;
     end
   end
@@ -507,11 +615,8 @@ module ast_apb_regs #(
     end
   endfunction
 
-  // Every entry merges the written bytes on its own, so the word address only
-  // selects a finished value late in the path into the program check.
-  wire [AST_ENTRY_W-1:0] order_index = bus_addr[ORDER_SEL_LSB-1:WORD_LSB];
-  wire order_write = bus_write & sel_order;
-
+  // Every entry merges the written bytes on its own, and its select flop
+  // picks the finished value late in the path into the program check.
   reg [FILE_W-1:0] order_next;
   reg [AST_ENTRY_BITS-1:0] order_merged;
   integer entry;
@@ -519,11 +624,13 @@ module ast_apb_regs #(
   always @(*) begin
     order_next = cfg_order;
     for (entry = 0; entry < AST_ORDER_DEPTH; entry = entry + 1) begin
-      order_merged =
-          merge_bytes(cfg_order[entry*AST_ENTRY_BITS+:AST_ENTRY_BITS], bus_wdata, bus_strb);
+      order_merged = merge_bytes(
+        cfg_order[entry*AST_ENTRY_BITS+:AST_ENTRY_BITS],
+        bus_wdata,
+        write_entry_bytes[entry*AST_STRB_W+:AST_STRB_W]
+      );
       order_merged = order_merged & entry_mask(order_merged[AST_ENT_KIND_LSB+:2]);
-      if (order_write && order_index == entry[AST_ENTRY_W-1:0])
-        order_next[entry*AST_ENTRY_BITS+:AST_ENTRY_BITS] = order_merged;
+      if (write_entry[entry]) order_next[entry*AST_ENTRY_BITS+:AST_ENTRY_BITS] = order_merged;
     end
   end
 
@@ -809,9 +916,7 @@ module ast_apb_regs #(
     if (sel_tr_window) read_value = {{(AST_REG_W - TR_WINDOW_W) {1'b0}}, tr_window};
     if (sel_tr_status) read_value = {{(AST_REG_W - 2) {1'b0}}, st_tr_abort_held, tr_mismatch};
     if (sel_io_count)
-      read_value = {
-        {(AST_REG_W - IO_W) {1'b0}}, io_count_padded[io_word[IO_INDEX_W-1:0]*IO_W+:IO_W]
-      };
+      read_value = {{(AST_REG_W - IO_W) {1'b0}}, io_count_padded[io_index*IO_W+:IO_W]};
   end
 
   always @(*) begin

@@ -185,9 +185,12 @@ module ast_mbist #(
   // ==========================================================================
   wire bus_valid;
   wire bus_write;
+  wire bus_write_next;
   wire [AST_PADDR_W-1:WORD_LSB] bus_addr;
+  wire [AST_PADDR_W-1:WORD_LSB] bus_addr_next;
   wire [AST_REG_W-1:0] bus_wdata;
   wire [AST_STRB_W-1:0] bus_strb;
+  wire [AST_STRB_W-1:0] bus_strb_next;
 
   ast_access u_access (
       .clk      (clk),
@@ -205,9 +208,12 @@ module ast_mbist #(
       .rst_done (rst_sync_n),
       .bus_valid(bus_valid),
       .bus_write(bus_write),
+      .bus_write_next(bus_write_next),
       .bus_addr (bus_addr),
+      .bus_addr_next(bus_addr_next),
       .bus_wdata(bus_wdata),
       .bus_strb (bus_strb),
+      .bus_strb_next(bus_strb_next),
       .bus_rdata(bus_rdata),
       .bus_err  (bus_err),
       .tdr_req  (tdr_req),
@@ -302,9 +308,12 @@ module ast_mbist #(
       .rst_n            (rst_sync_n),
       .bus_valid        (bus_valid),
       .bus_write        (bus_write),
+      .bus_write_next   (bus_write_next),
       .bus_addr         (bus_addr),
+      .bus_addr_next    (bus_addr_next),
       .bus_wdata        (bus_wdata),
       .bus_strb         (bus_strb),
+      .bus_strb_next    (bus_strb_next),
       .bus_rdata        (bus_rdata),
       .bus_err          (bus_err),
       .por_start        (por_start),

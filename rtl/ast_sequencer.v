@@ -444,7 +444,6 @@ module ast_sequencer #(
         st_group      <= load_group;
         grp_ports     <= load_ports;
         hold_req      <= load_ports;
-        test_mode     <= {AST_MAX_PORTS{1'b0}};
         geo_words     <= tab_words[load_group*AST_WORDS_W+:AST_WORDS_W];
         geo_rows      <= tab_rows[load_group*AST_WORDS_W+:AST_WORDS_W];
         geo_cmux_log2 <= tab_cmux_log2[load_group*AST_CMUX_LOG2_W+:AST_CMUX_LOG2_W];
@@ -452,20 +451,17 @@ module ast_sequencer #(
         grp_lat       <= tab_lat[load_group*AST_LAT_W+:AST_LAT_W];
       end else if (abort_now) begin
         state         <= ST_ABORT;
-        abort_count   <= grp_lat + DRAIN_BASE;
         st_stopped    <= 1'b0;
         st_wait_drain <= 1'b0;
       end else if (run_end) begin
         state       <= ST_IDLE;
         hold_req    <= {AST_MAX_PORTS{1'b0}};
-        test_mode   <= {AST_MAX_PORTS{1'b0}};
         st_done     <= 1'b1;
         st_aborted  <= (state == ST_ABORT) || st_tr_abort_held || (tr_holding && cmd_abort);
         st_pass     <= (state != ST_ABORT) && !st_tr_abort_held && !(tr_holding && cmd_abort) &&
             !fail_seen_next && (untested_next == 0);
       end else if (grant) begin
-        state     <= ST_RUN;
-        test_mode <= grp_ports;
+        state <= ST_RUN;
       end else if (pass_stopped) begin
         state <= ST_HALT;
         if (run_mode == AST_MODE_RERUN) st_wait_drain <= 1'b1;
@@ -476,12 +472,24 @@ module ast_sequencer #(
         st_wait_drain <= 1'b0;
       end
 
+      // Test mode is set by the grant and cleared by the release, written
+      // per state so that the late stop_hit path meets only the clear.
+      // Test mode is always low while waiting for a grant.
+      if (state == ST_WAIT) test_mode <= grant ? grp_ports : {AST_MAX_PORTS{1'b0}};
+      else if (idle || pass_complete || (state == ST_ABORT && abort_count == 3'd0))
+        test_mode <= {AST_MAX_PORTS{1'b0}};
+
       // The timeout count is loaded in every cycle outside the wait and at a
       // timeout, which covers each load of a group without the late stop_hit
       // and command paths behind group_next.
       if (state != ST_WAIT || timeout) grant_count <= cfg_grant_timeout;
       else if (grant_count != 32'd0) grant_count <= count_minus_one(grant_count);
-      if (state == ST_ABORT && abort_count != 3'd0) abort_count <= abort_count - 3'd1;
+
+      // The drain after an ABORT is loaded in every cycle before it, so the
+      // late command path does not reach it. grp_lat only changes at a group
+      // load, which an ABORT never meets in the same cycle.
+      if (state != ST_ABORT) abort_count <= grp_lat + DRAIN_BASE;
+      else if (abort_count != 3'd0) abort_count <= abort_count - 3'd1;
       if (group_end) done_ports <= done_ports_next;
       if (timeout) st_timeout <= 1'b1;
 

@@ -57,9 +57,12 @@ module tb_regs;
 
   logic bus_valid;
   logic bus_write;
+  logic bus_write_next;
   logic [11:2] bus_addr;
+  logic [11:2] bus_addr_next;
   logic [31:0] bus_wdata;
   logic [3:0] bus_strb;
+  logic [3:0] bus_strb_next;
   logic [31:0] bus_rdata;
   logic bus_err;
 
@@ -157,9 +160,12 @@ module tb_regs;
       .rst_done      (rst_sync_n),
       .bus_valid     (bus_valid),
       .bus_write     (bus_write),
+      .bus_write_next(bus_write_next),
       .bus_addr      (bus_addr),
+      .bus_addr_next (bus_addr_next),
       .bus_wdata     (bus_wdata),
       .bus_strb      (bus_strb),
+      .bus_strb_next (bus_strb_next),
       .bus_rdata     (bus_rdata),
       .bus_err       (bus_err),
       .tdr_req       (tdr_req),
@@ -180,9 +186,12 @@ module tb_regs;
       .rst_n            (rst_sync_n),
       .bus_valid        (bus_valid),
       .bus_write        (bus_write),
+      .bus_write_next   (bus_write_next),
       .bus_addr         (bus_addr),
+      .bus_addr_next    (bus_addr_next),
       .bus_wdata        (bus_wdata),
       .bus_strb         (bus_strb),
+      .bus_strb_next    (bus_strb_next),
       .bus_rdata        (bus_rdata),
       .bus_err          (bus_err),
       .por_start        (por_start),
