@@ -416,6 +416,17 @@ module tb_prog_check;
     expect_code_eight("order variable 2 to 3", AST_ERR_ORDER);
     expect_code("order variable 2 to 3", 0);
 
+    // every address bit of the widest enabled group (A = 6): from FIRST 1 the
+    // variable reaches 6, a refused order code
+    reset_config();
+    set_program('{element(0, 0, AST_ORD_LOOPVAR), loop_entry(1, 0), END});
+    loop1_first = 5'd1;
+    loop1_count = 5'd0;
+    expect_code("order variable 1 over every address bit of six", AST_ERR_LOOP);
+    // on the 16-row group alone it takes 1 to 4, all possible there
+    port_en = 8'hC0;
+    expect_code("order variable 1 over every address bit of four", 0);
+
     // lowest code wins
     reset_config();
     set_program('{element(21), pause_entry(0), END});
