@@ -87,6 +87,7 @@ UNIT_DIRS  := $(patsubst dv/unit/%/,%,$(wildcard dv/unit/*/))
 CASE_NAMES := $(patsubst dv/tests/cases/%.case,%,$(wildcard dv/tests/cases/*.case))
 TOP_TESTS  :=
 -include dv/tb/tests.mk
+include dv/mutants/mutants.mk
 
 ALL_TESTS := $(UNIT_DIRS:%=unit.%) $(TOP_TESTS:%=top.%) $(CASE_NAMES:%=case.%) \
              model.pytest model.ca_rules model.misr_poly model.regs_header

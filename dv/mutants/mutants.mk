@@ -11,7 +11,7 @@ MUTANT_TIMEOUT ?= 120
 
 # Units whose rows run in CI, each added once its own tests pass
 MUTANT_CI_UNITS ?= addr_gen apb_regs collar element_rom fail_fifo lookahead mbist order_file \
-                   prog_check sequencer transparent
+                   prog_check sequencer tdr transparent
 
 .PHONY: mutants mutants-changed mutants-ci
 
