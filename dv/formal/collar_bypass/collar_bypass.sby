@@ -1,3 +1,7 @@
+# ============================================================================
+# collar_bypass.sby : bypass passes functional signals unchanged
+# ============================================================================
+
 [options]
 mode prove
 depth 4
