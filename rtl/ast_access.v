@@ -76,8 +76,8 @@ module ast_access (
   // where pready stays low and the transfer waits.
   wire apb_access = psel & penable & rst_done;
 
-  assign pready = rst_done;
-  assign prdata = apb_access ? bus_rdata : {AST_REG_W{1'b0}};
+  assign pready  = rst_done;
+  assign prdata  = apb_access ? bus_rdata : {AST_REG_W{1'b0}};
   assign pslverr = apb_access & bus_err;
 
   // ==========================================================================

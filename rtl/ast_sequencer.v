@@ -161,33 +161,33 @@ module ast_sequencer #(
   // --------------------------------------------------------------------------
   // Registers
   // --------------------------------------------------------------------------
-  reg     [       STATE_W-1:0] state;
-  reg     [ AST_MAX_PORTS-1:0] run_ports;
-  reg     [ AST_MAX_PORTS-1:0] grp_ports;
-  reg     [ AST_MAX_PORTS-1:0] done_ports;
-  reg     [              31:0] grant_count;
-  reg     [       DRAIN_W-1:0] drain_count;
-  reg     [       DRAIN_W-1:0] abort_count;
-  reg                          stopping;
-  reg                          issue_done;
-  reg                          pausing;
-  reg     [              31:0] pause_count;
-  reg                          cur_valid;
-  reg     [     AST_ROM_W-1:0] cur_element;
-  wire    [   AST_OPNUM_W-1:0] op_count;
+  reg [STATE_W-1:0] state;
+  reg [AST_MAX_PORTS-1:0] run_ports;
+  reg [AST_MAX_PORTS-1:0] grp_ports;
+  reg [AST_MAX_PORTS-1:0] done_ports;
+  reg [31:0] grant_count;
+  reg [DRAIN_W-1:0] drain_count;
+  reg [DRAIN_W-1:0] abort_count;
+  reg stopping;
+  reg issue_done;
+  reg pausing;
+  reg [31:0] pause_count;
+  reg cur_valid;
+  reg [AST_ROM_W-1:0] cur_element;
+  wire [AST_OPNUM_W-1:0] op_count;
 
   // --------------------------------------------------------------------------
   // Group selection
   // --------------------------------------------------------------------------
-  reg     [AST_MAX_GROUPS-1:0] cfg_groups;
-  reg     [AST_MAX_GROUPS-1:0] run_groups;
-  reg     [   AST_GROUP_W-1:0] first_group;
-  reg     [   AST_GROUP_W-1:0] next_group;
-  reg                          next_exists;
-  integer                      g;
+  reg [AST_MAX_GROUPS-1:0] cfg_groups;
+  reg [AST_MAX_GROUPS-1:0] run_groups;
+  reg [AST_GROUP_W-1:0] first_group;
+  reg [AST_GROUP_W-1:0] next_group;
+  reg next_exists;
+  integer g;
 
   // a transparent run holds the TR_CTRL port alone
-  wire    [ AST_MAX_PORTS-1:0] tr_port_bit = {{(AST_MAX_PORTS - 1) {1'b0}}, 1'b1} << cfg_tr_port;
+  wire [AST_MAX_PORTS-1:0] tr_port_bit = {{(AST_MAX_PORTS - 1) {1'b0}}, 1'b1} << cfg_tr_port;
   wire    [ AST_MAX_PORTS-1:0] start_ports =
       (cmd_transparent ? tr_port_bit : cfg_port_en) & EXIST_PORTS;
 
@@ -288,8 +288,8 @@ module ast_sequencer #(
   // start edge and PAUSE0 and PAUSE1 cannot be written while busy.
   reg [31:0] pause0_last;
   reg [31:0] pause1_last;
-  reg        pause0_set;
-  reg        pause1_set;
+  reg pause0_set;
+  reg pause1_set;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -386,47 +386,47 @@ module ast_sequencer #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state         <= ST_IDLE;
-      run_ports     <= {AST_MAX_PORTS{1'b0}};
-      grp_ports     <= {AST_MAX_PORTS{1'b0}};
-      done_ports    <= {AST_MAX_PORTS{1'b0}};
-      hold_req      <= {AST_MAX_PORTS{1'b0}};
-      test_mode     <= {AST_MAX_PORTS{1'b0}};
-      grant_count   <= 32'd0;
-      abort_count   <= {DRAIN_W{1'b0}};
-      run_mode      <= AST_MODE_NORMAL;
-      geo_words     <= {AST_WORDS_W{1'b0}};
-      geo_rows      <= {AST_WORDS_W{1'b0}};
-      geo_cmux_log2 <= {AST_CMUX_LOG2_W{1'b0}};
-      geo_abits     <= 5'd0;
-      grp_lat       <= {AST_LAT_W{1'b0}};
-      st_done       <= 1'b0;
-      st_pass       <= 1'b0;
-      st_stopped    <= 1'b0;
-      st_wait_drain <= 1'b0;
-      st_aborted    <= 1'b0;
-      st_fail_seen  <= 1'b0;
-      st_timeout    <= 1'b0;
-      st_err        <= AST_ERR_NONE;
-      st_group      <= {AST_GROUP_W{1'b0}};
-      st_untested   <= {AST_MAX_PORTS{1'b0}};
+      state            <= ST_IDLE;
+      run_ports        <= {AST_MAX_PORTS{1'b0}};
+      grp_ports        <= {AST_MAX_PORTS{1'b0}};
+      done_ports       <= {AST_MAX_PORTS{1'b0}};
+      hold_req         <= {AST_MAX_PORTS{1'b0}};
+      test_mode        <= {AST_MAX_PORTS{1'b0}};
+      grant_count      <= 32'd0;
+      abort_count      <= {DRAIN_W{1'b0}};
+      run_mode         <= AST_MODE_NORMAL;
+      geo_words        <= {AST_WORDS_W{1'b0}};
+      geo_rows         <= {AST_WORDS_W{1'b0}};
+      geo_cmux_log2    <= {AST_CMUX_LOG2_W{1'b0}};
+      geo_abits        <= 5'd0;
+      grp_lat          <= {AST_LAT_W{1'b0}};
+      st_done          <= 1'b0;
+      st_pass          <= 1'b0;
+      st_stopped       <= 1'b0;
+      st_wait_drain    <= 1'b0;
+      st_aborted       <= 1'b0;
+      st_fail_seen     <= 1'b0;
+      st_timeout       <= 1'b0;
+      st_err           <= AST_ERR_NONE;
+      st_group         <= {AST_GROUP_W{1'b0}};
+      st_untested      <= {AST_MAX_PORTS{1'b0}};
       run_transparent  <= 1'b0;
       st_tr_abort_held <= 1'b0;
     end else begin
       // start
       if (start_ok) begin
-        run_ports     <= start_ports;
+        run_ports        <= start_ports;
         run_transparent  <= cmd_transparent;
         st_tr_abort_held <= 1'b0;
-        done_ports    <= {AST_MAX_PORTS{1'b0}};
-        run_mode      <= cmd_mode;
-        st_done       <= 1'b0;
-        st_pass       <= 1'b0;
-        st_stopped    <= 1'b0;
-        st_wait_drain <= 1'b0;
-        st_aborted    <= 1'b0;
-        st_timeout    <= 1'b0;
-        st_err        <= AST_ERR_NONE;
+        done_ports       <= {AST_MAX_PORTS{1'b0}};
+        run_mode         <= cmd_mode;
+        st_done          <= 1'b0;
+        st_pass          <= 1'b0;
+        st_stopped       <= 1'b0;
+        st_wait_drain    <= 1'b0;
+        st_aborted       <= 1'b0;
+        st_timeout       <= 1'b0;
+        st_err           <= AST_ERR_NONE;
       end else if (start_refused) begin
         st_done <= 1'b1;
         st_pass <= 1'b0;
@@ -454,10 +454,10 @@ module ast_sequencer #(
         st_stopped    <= 1'b0;
         st_wait_drain <= 1'b0;
       end else if (run_end) begin
-        state       <= ST_IDLE;
-        hold_req    <= {AST_MAX_PORTS{1'b0}};
-        st_done     <= 1'b1;
-        st_aborted  <= (state == ST_ABORT) || st_tr_abort_held || (tr_holding && cmd_abort);
+        state <= ST_IDLE;
+        hold_req <= {AST_MAX_PORTS{1'b0}};
+        st_done <= 1'b1;
+        st_aborted <= (state == ST_ABORT) || st_tr_abort_held || (tr_holding && cmd_abort);
         st_pass     <= (state != ST_ABORT) && !st_tr_abort_held && !(tr_holding && cmd_abort) &&
             !fail_seen_next && (untested_next == 0);
       end else if (grant) begin
