@@ -1161,7 +1161,12 @@ current group's Lg, recomputes the expected data with the same data function
 as the data generator, and registers per-port failing bits and fail flags at
 stage K. ``ast_fail_fifo`` takes them at stage F. It holds SKIP and RESUME,
 returns a one-cycle ``stop_fs`` to the sequencer on the first record that
-stops issue in the current mode, and a ``resume_valid`` flag. The sequencer
+stops issue in the current mode, and a ``resume_valid`` flag. It also gives
+the same decision combinationally as ``stop_hit`` for the records that log at
+the coming edge, because the records of a pass's last op log at its release
+edge, where a registered stop would come one edge late. The FIFO compares op
+numbers with SKIP one stage early, on the op number of stage C, and registers
+the result with stage K. The sequencer
 gives it ``pass_start`` (clears the pass's RESUME and overflow block, and sets
 SKIP to 0 for a new group or to RESUME for a rerun), ``resume_set`` with the
 op number one above the last issued op (latched only if RESUME is not already
