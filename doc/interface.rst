@@ -266,9 +266,10 @@ effect.
 that is not in the map, a write to a read-only register, and a write to a
 configuration register (PORT_EN, GRANT_TIMEOUT, PAUSE0, PAUSE1, LOOP0, LOOP1,
 MASK0 to MASK2, SEED, ORDER0 to ORDER15, IO_SELECT, TR_CTRL, TR_BASE) while
-STATUS.BUSY is set. A read of an address not in the map returns 0 with
-``pslverr``. A write to CTRL while busy is never refused: its MODE and
-TRANSPARENT fields are ignored and its command bits act as described below.
+STATUS.BUSY is set or a start is pending (see Starting). A read of an address
+not in the map returns 0 with ``pslverr``. A write to CTRL while busy or while
+a start is pending is never refused: its MODE and TRANSPARENT fields are
+ignored and its command bits act as described below.
 
 The registers are listed below. Access: RW read and write, RO read only, WO
 write only (reads 0), W1C write 1 to clear, W1 write 1 to act (reads 0).
@@ -533,11 +534,15 @@ Program check
 -------------
 
 A start is refused, with no hold request and an error code in STATUS.ERR, when
-any rule below is broken. The check is computed from the configuration that
-holds after the write that starts, so a start in the cycle after any
-configuration write, or in the same CTRL write that sets MODE, is checked
-against the new values. When several rules are broken the lowest code is
-reported.
+any rule below is broken. When several rules are broken the lowest code is
+reported. The check of the configuration registers is a two-stage pipeline
+that runs on their registered values. Every configuration write that takes
+effect at edge ``w`` restarts it, whatever its strobes, and the check of the
+new values is complete after edge ``w + 2``. A start never acts on an older
+check: it waits until the check is complete (see Starting). The MODE and
+TRANSPARENT rules are applied at the start edge to the values in force after
+it, so a START in the CTRL write that sets MODE is checked against the new
+MODE.
 
 ====  =============  ==========================================================
 Code  Name           Refused when
@@ -713,11 +718,29 @@ Starting
 A run is started by a CTRL write with START, or by ``por_start`` sampled high
 at an edge where it was sampled low at the edge before. After reset the
 earlier sample counts as low, so a ``por_start`` held high through reset
-starts a run at the first edge out of reset. Both go through the program
-check. The start edge ``s`` is the edge of the APB access phase (or of the
-register bus access for the TDR), or the edge that samples ``por_start``.
+starts a run at the first edge out of reset. Both are start requests, made at
+the request edge ``a``: the edge of the APB access phase (or of the register
+bus access for the TDR), or the edge that samples ``por_start``.
 
-A refused start while idle sets DONE, clears PASS and writes ERR. A refused
+A request made while idle acts at the start edge
+
+    ``s = max(a, w + 3)``
+
+where ``w`` is the edge of the last configuration write that took effect (see
+Program check). After reset no write has taken effect and ``s = a``, so a
+``por_start`` held high through reset, or raised in the first cycle after it,
+starts at the first edge that samples it high. A START written in the APB
+access that directly follows a configuration write (``a = w + 2``) starts at
+``s = a + 1``. A request made while busy is refused with BUSY at ``a``.
+
+Between ``a`` and ``s`` the start is pending. A pending start changes no
+STATUS bit. While it is pending a configuration write is refused with
+``pslverr`` as while busy, a further START or ``por_start`` rise joins it, so
+one run starts, and ABORT and CONTINUE have no effect. The start is checked
+at ``s`` against the configuration and the MODE and TRANSPARENT values in
+force at ``s``.
+
+A refused start while idle sets DONE, clears PASS and writes ERR at ``s``. A refused
 start while busy writes ERR only and does not disturb the run. An accepted
 start clears ERR, DONE, PASS and the per-run status bits, sets BUSY, clears
 UNTESTED and SKIP, and raises ``hold_req`` for the first group at edge ``s``.
@@ -1085,7 +1108,13 @@ Requests                                      Outcome
 APB and TDR access in one cycle               APB first, TDR in the next cycle
 FAIL_POP and FIFO pushes at one edge          both act; the pop frees no slot for that edge
 START in a CTRL write that also sets MODE     start checked and run with the new MODE
-configuration write, START in next cycle      start checked against the new value
+START within two edges of a configuration     pending, acted on at ``w + 3`` with the check of the
+write                                         new value
+configuration write while a start is pending  refused with ``pslverr``, as while busy
+START or por_start rise while pending         joins the pending start, one run starts
+ABORT or CONTINUE while a start is pending    no effect
+por_start rise and a configuration write at   the write takes effect, the start acts at ``w + 3``
+one edge
 START while busy                              refused with BUSY, run undisturbed
 ABORT and CONTINUE in one write while busy    ABORT
 ABORT at the edge a pass would end            ABORT: release at ``x + Lg + 4``
@@ -1175,8 +1204,9 @@ valid) and the run mode.
 Register file and program check
 -------------------------------
 
-``ast_apb_regs`` holds every configuration register and computes the program
-check with ``ast_prog_check`` from the next-state values of the configuration,
-registering one error code per mode. The sequencer receives the configuration,
+``ast_apb_regs`` holds every configuration register and runs the program
+check, ``ast_prog_check``, as a two-stage pipeline on the registered
+configuration, with one error code per mode. It tracks whether the check is
+complete and holds a pending start until it is. The sequencer receives the configuration,
 the command pulses (start, abort, continue), the start error code for the
 MODE and TRANSPARENT values in force after the write, and returns the status.
