@@ -536,9 +536,10 @@ Program check
 A start is refused, with no hold request and an error code in STATUS.ERR, when
 any rule below is broken. When several rules are broken the lowest code is
 reported. The check of the configuration registers is a two-stage pipeline
-that runs on their registered values. Every configuration write that takes
-effect at edge ``w`` restarts it, whatever its strobes, and the check of the
-new values is complete after edge ``w + 2``. A start never acts on an older
+that runs on their registered values. Every configuration write accepted
+without ``pslverr`` at edge ``w`` restarts it, even one whose strobes cover no
+implemented bit, and the check of the new values is complete after edge
+``w + 2``. A start never acts on an older
 check: it waits until the check is complete (see Starting). The MODE and
 TRANSPARENT rules are applied at the start edge to the values in force after
 it, so a START in the CTRL write that sets MODE is checked against the new
@@ -726,24 +727,26 @@ A request made while idle acts at the start edge
 
     ``s = max(a, w + 3)``
 
-where ``w`` is the edge of the last configuration write that took effect (see
-Program check). After reset no write has taken effect and ``s = a``, so a
-``por_start`` held high through reset, or raised in the first cycle after it,
-starts at the first edge that samples it high. A START written in the APB
-access that directly follows a configuration write (``a = w + 2``) starts at
-``s = a + 1``. A request made while busy is refused with BUSY at ``a``.
+where ``w`` is the edge of the last configuration write accepted without
+``pslverr`` (see Program check). After reset no write has taken effect and
+``s = a``, so a ``por_start`` held high through reset, or raised in the first
+cycle after it, starts at the first edge that samples it high. A START written
+in the APB access that directly follows a configuration write (``a = w + 2``)
+starts at ``s = a + 1``. A request made while busy is refused with BUSY at
+``a``.
 
-Between ``a`` and ``s`` the start is pending. A pending start changes no
-STATUS bit. While it is pending a configuration write is refused with
-``pslverr`` as while busy, a further START or ``por_start`` rise joins it, so
-one run starts, and ABORT and CONTINUE have no effect. The start is checked
-at ``s`` against the configuration and the MODE and TRANSPARENT values in
-force at ``s``.
+Between ``a`` and ``s`` the start is pending, up to and including the access
+cycle that ends at ``s``. A pending start changes no STATUS bit. While it is
+pending a configuration write is refused with ``pslverr`` as while busy, a
+further START or ``por_start`` rise joins it, so one run starts, and ABORT and
+CONTINUE have no effect. The start is checked at ``s`` against the
+configuration and the MODE and TRANSPARENT values in force at ``s``.
 
-A refused start while idle sets DONE, clears PASS and writes ERR at ``s``. A refused
-start while busy writes ERR only and does not disturb the run. An accepted
-start clears ERR, DONE, PASS and the per-run status bits, sets BUSY, clears
-UNTESTED and SKIP, and raises ``hold_req`` for the first group at edge ``s``.
+A refused start while idle sets DONE, clears PASS and writes ERR at ``s``. A
+refused start while busy writes ERR only and does not disturb the run. An
+accepted start clears ERR, DONE, PASS and the per-run status bits, sets BUSY,
+clears UNTESTED and SKIP, and raises ``hold_req`` for the first group at edge
+``s``.
 
 Groups
 ------
@@ -1111,6 +1114,8 @@ START in a CTRL write that also sets MODE     start checked and run with the new
 START within two edges of a configuration     pending, acted on at ``w + 3`` with the check of the
 write                                         new value
 configuration write while a start is pending  refused with ``pslverr``, as while busy
+configuration write at the start edge ``s``   refused with ``pslverr``: the start is pending
+                                              until ``s``
 START or por_start rise while pending         joins the pending start, one run starts
 ABORT or CONTINUE while a start is pending    no effect
 por_start rise and a configuration write at   the write takes effect, the start acts at ``w + 3``
@@ -1204,9 +1209,16 @@ valid) and the run mode.
 Register file and program check
 -------------------------------
 
-``ast_apb_regs`` holds every configuration register and runs the program
-check, ``ast_prog_check``, as a two-stage pipeline on the registered
-configuration, with one error code per mode. It tracks whether the check is
-complete and holds a pending start until it is. The sequencer receives the configuration,
-the command pulses (start, abort, continue), the start error code for the
-MODE and TRANSPARENT values in force after the write, and returns the status.
+``ast_apb_regs`` decodes the register selects one cycle ahead, from the next
+bus address, and splits the register file into three blocks.
+``ast_reg_config`` holds every configuration register and the order file and
+runs the program check, ``ast_prog_check``, as a two-stage pipeline on the
+registered configuration. Stage 1 checks every entry on its own fields and
+its neighbours and finds the program extent. Stage 2 applies the extent, the
+loop bodies and the group limits and registers one error code per mode.
+``ast_reg_command`` counts the edges until the check of the last
+configuration write is complete, holds a pending start until then, and drives
+the commands. ``ast_reg_readout`` multiplexes the read data. The sequencer
+receives the configuration, the command pulses (start, abort, continue) and
+the start error code for the MODE and TRANSPARENT values in force at the
+start edge, and returns the status.
