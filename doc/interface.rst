@@ -267,9 +267,9 @@ that is not in the map, a write to a read-only register, and a write to a
 configuration register (PORT_EN, GRANT_TIMEOUT, PAUSE0, PAUSE1, LOOP0, LOOP1,
 MASK0 to MASK2, SEED, ORDER0 to ORDER15, IO_SELECT, TR_CTRL, TR_BASE) while
 STATUS.BUSY is set or a start is pending (see Starting). A read of an address
-not in the map returns 0 with ``pslverr``. A write to CTRL while busy or while
-a start is pending is never refused: its MODE and TRANSPARENT fields are
-ignored and its command bits act as described below.
+not in the map returns 0 with ``pslverr``. A write to CTRL while busy is never
+refused: its MODE and TRANSPARENT fields are ignored and its command bits act
+as described below.
 
 The registers are listed below. Access: RW read and write, RO read only, WO
 write only (reads 0), W1C write 1 to clear, W1 write 1 to act (reads 0).
@@ -557,8 +557,8 @@ Code  Name           Refused when
                      loop bodies overlap without one containing the other, a
                      loop contains another loop of its own level, LOOP0 COUNT
                      is 0, LOOP1 COUNT is over 16, or a loop variable used by
-                     an ELEMENT's BG 7 or ORDER 7 can take a code that is
-                     refused under ENTRY
+                     an ELEMENT's BG 7 or ORDER 7 can take a value that is
+                     not a defined code (BG 0 to 4, ORDER 0 to 5)
 5     PAUSE          a PAUSE entry selects a pause register holding 0, or the
                      entry after a PAUSE is not an ELEMENT
 6     ORDER          an element's order cannot run on an enabled group: Gray or
@@ -728,19 +728,23 @@ A request made while idle acts at the start edge
     ``s = max(a, w + 3)``
 
 where ``w`` is the edge of the last configuration write accepted without
-``pslverr`` (see Program check). After reset no write has taken effect and
-``s = a``, so a ``por_start`` held high through reset, or raised in the first
-cycle after it, starts at the first edge that samples it high. A START written
-in the APB access that directly follows a configuration write (``a = w + 2``)
-starts at ``s = a + 1``. A request made while busy is refused with BUSY at
-``a``.
+``pslverr`` (see Program check), which may be ``a`` itself when a
+``por_start`` rise meets a configuration write. After reset no write has taken
+effect, so a ``por_start`` held high through reset, or raised in the first
+cycle after it, starts at the first edge that samples it high unless a
+configuration write is accepted at that same edge. A START written in the APB
+access that directly follows a configuration write (``a = w + 2``) starts at
+``s = a + 1``. A request made while busy is refused with BUSY at ``a``.
 
-Between ``a`` and ``s`` the start is pending, up to and including the access
-cycle that ends at ``s``. A pending start changes no STATUS bit. While it is
-pending a configuration write is refused with ``pslverr`` as while busy, a
-further START or ``por_start`` rise joins it, so one run starts, and ABORT and
-CONTINUE have no effect. The start is checked at ``s`` against the
-configuration and the MODE and TRANSPARENT values in force at ``s``.
+When ``s`` is later than ``a`` the start is pending in the cycles that end at
+edges ``a + 1`` to ``s``. A pending start changes no STATUS bit, so the
+``done`` and ``pass`` pins keep the previous run's values until ``s``. While
+it is pending a configuration write is refused with ``pslverr`` as while busy,
+a CTRL write sets MODE and TRANSPARENT as when idle, and a further START or
+``por_start`` rise joins it, so one run starts. CONTINUE has no effect. An
+ABORT is held, and acts at ``x = s + 1`` if the start is accepted, as if
+written then. The start is checked at ``s`` against the configuration and the
+MODE and TRANSPARENT values in force at ``s``.
 
 A refused start while idle sets DONE, clears PASS and writes ERR at ``s``. A
 refused start while busy writes ERR only and does not disturb the run. An
@@ -945,7 +949,10 @@ CTRL.TRANSPARENT set goes through these steps.
    the signature difference (final state XOR expected) as failing bits, the
    element's entry, op index 0, loop counters 0 and the op number of the
    element's last read.
-5. It releases the port and advances TR_BASE by S, wrapping at WORDS.
+5. It releases the port at edge ``r`` and, at the same edge, advances TR_BASE
+   by S, or sets it to 0 when the next slice would not fit below the port's
+   WORDS. A run ended by ABORT before the grant or by the grant timeout leaves
+   TR_BASE unchanged.
 
 The order is the one fixed ORDER of the program's elements, applied to the
 slice as an S-word space with one column (addresses ``base + order(i)``).
@@ -957,8 +964,10 @@ between elements. The release edge is ``g + S + k*S + Lg + 4``, where k is
 the number of ops per address of the program. TR_WINDOW holds ``r - g`` of the
 last run, which is at most ``(k+1)*S + 16``.
 
-A transparent program must meet every rule below, or start is refused with
-code 8. Content polarity is tracked from 0 through the program.
+A transparent start is checked by the rules of Program check except PORTS
+(code 2) and ORDER (code 6), because PORT_EN is not used and the order runs on
+the slice. The program must also meet every rule below, or start is refused
+with code 8. Content polarity is tracked from 0 through the program.
 
 * Every entry before END is an ELEMENT. No LOOP or PAUSE entry is allowed, so
   the hold stays bounded.
@@ -968,7 +977,8 @@ code 8. Content polarity is tracked from 0 through the program.
 * A read's polarity equals the current content polarity.
 * A write sets the content polarity to its own.
 * The content polarity is 0 after the last element.
-* S is at most the port's WORDS, and MODE is 0.
+* S is at most the port's WORDS, the slice (TR_BASE with the bits below S
+  cleared, plus S) ends at or below the port's WORDS, and MODE is 0.
 
 TR_STATUS holds MISMATCH in bit 0 (a signature differed in the last run) and
 ABORT_HELD in bit 1 (an ABORT arrived during the hold and was held until the
@@ -1117,9 +1127,11 @@ configuration write while a start is pending  refused with ``pslverr``, as while
 configuration write at the start edge ``s``   refused with ``pslverr``: the start is pending
                                               until ``s``
 START or por_start rise while pending         joins the pending start, one run starts
-ABORT or CONTINUE while a start is pending    no effect
-por_start rise and a configuration write at   the write takes effect, the start acts at ``w + 3``
-one edge
+MODE written while a start is pending         MODE and TRANSPARENT taken, checked at ``s``
+ABORT while a start is pending                held, acts at ``s + 1`` if the start is accepted
+CONTINUE while a start is pending             no effect
+por_start rise and a configuration write at   with no start pending: the write takes effect
+one edge                                      and the start acts at ``w + 3``
 START while busy                              refused with BUSY, run undisturbed
 ABORT and CONTINUE in one write while busy    ABORT
 ABORT at the edge a pass would end            ABORT: release at ``x + Lg + 4``
