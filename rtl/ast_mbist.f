@@ -7,6 +7,9 @@ rtl/ast_tdr.v
 rtl/ast_tdr_link.v
 rtl/ast_order_file.v
 rtl/ast_apb_regs.v
+rtl/ast_reg_config.v
+rtl/ast_reg_command.v
+rtl/ast_reg_readout.v
 rtl/ast_prog_check.v
 rtl/ast_element_rom.v
 rtl/ast_sequencer.v

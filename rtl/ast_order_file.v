@@ -6,11 +6,10 @@ module ast_order_file (
     clk,
     rst_n,
     wr_en,
-    wr_index,
+    wr_entry,
+    wr_bytes,
     wr_data,
-    wr_strb,
-    entries,
-    entries_next
+    entries
 );
 
   `include "ast_defs.vh"
@@ -38,11 +37,10 @@ module ast_order_file (
   input wire clk;
   input wire rst_n;
   input wire wr_en;
-  input wire [AST_ENTRY_W-1:0] wr_index;
+  input wire [AST_ORDER_DEPTH-1:0] wr_entry;
+  input wire [AST_ORDER_DEPTH*AST_STRB_W-1:0] wr_bytes;
   input wire [AST_ENTRY_BITS-1:0] wr_data;
-  input wire [AST_STRB_W-1:0] wr_strb;
   output reg [FILE_W-1:0] entries;
-  output reg [FILE_W-1:0] entries_next;
 
   // ==========================================================================
   // Next state
@@ -59,23 +57,25 @@ module ast_order_file (
     end
   endfunction
 
+  reg [FILE_W-1:0] entries_next;
   reg [AST_ENTRY_BITS-1:0] merged;
   integer byte_index;
   integer entry;
 
+  // Every entry merges the written bytes on its own, under byte enables that
+  // are decoded a cycle ahead, so no write goes through a read of the file.
   // Reserved bits follow the kind of the merged value, so a write that changes
   // only the kind byte also clears fields the new kind does not have.
   always @(*) begin
     entries_next = entries;
-    merged = entries[wr_index*AST_ENTRY_BITS+:AST_ENTRY_BITS];
-    for (byte_index = 0; byte_index < AST_STRB_W; byte_index = byte_index + 1) begin
-      if (wr_strb[byte_index]) merged[byte_index*8+:8] = wr_data[byte_index*8+:8];
-    end
-    merged = merged & kind_mask(merged[AST_ENT_KIND_LSB+:2]);
-
     for (entry = 0; entry < AST_ORDER_DEPTH; entry = entry + 1) begin
-      if (wr_en && wr_index == entry[AST_ENTRY_W-1:0])
-        entries_next[entry*AST_ENTRY_BITS+:AST_ENTRY_BITS] = merged;
+      merged = entries[entry*AST_ENTRY_BITS+:AST_ENTRY_BITS];
+      for (byte_index = 0; byte_index < AST_STRB_W; byte_index = byte_index + 1) begin
+        if (wr_bytes[entry*AST_STRB_W+byte_index])
+          merged[byte_index*8+:8] = wr_data[byte_index*8+:8];
+      end
+      merged = merged & kind_mask(merged[AST_ENT_KIND_LSB+:2]);
+      if (wr_en && wr_entry[entry]) entries_next[entry*AST_ENTRY_BITS+:AST_ENTRY_BITS] = merged;
     end
   end
 

@@ -49,6 +49,9 @@ UNIT_TEST = {
     "access": "unit.regs",
     "apb_regs": "unit.regs",
     "order_file": "unit.regs",
+    "reg_config": "unit.regs",
+    "reg_command": "unit.regs",
+    "reg_readout": "unit.regs",
     "prog_check": "unit.prog_check",
     "element_rom": "unit.prog_check",
     "tdr": "unit.tdr",
@@ -65,6 +68,8 @@ UNIT_TEST = {
     "fail_count": "unit.fail_count",
     "misr": "unit.misr",
     "tr_window": "unit.transparent",
+    "tr_order": "unit.transparent",
+    "down_count": "unit.down_count",
     "transparent": "unit.transparent",
     "sequencer": "case.a4_marchc_saf",
     "lookahead": "top.cycles_0_1",
@@ -487,9 +492,12 @@ def run_test(folder, test, timeout):
     for stale in (result, log):
         if stale.exists():
             stale.unlink()
+    # The copy's make must not inherit the caller's variables (BUILD among them).
+    environment = {key: value for key, value in os.environ.items()
+                   if key not in ("MAKEFLAGS", "MFLAGS", "MAKEOVERRIDES", "MAKELEVEL")}
     start = time.monotonic()
     subprocess.run(["make", "--no-print-directory", "-C", str(folder), f"TEST_TIMEOUT={timeout}",
-                    f"build/test/{test}.result"], capture_output=True, text=True)
+                    f"build/test/{test}.result"], capture_output=True, text=True, env=environment)
     seconds = time.monotonic() - start
     line = result.read_text().strip() if result.exists() else "FAIL: no result file"
     text = log.read_text(errors="replace") if log.exists() else ""

@@ -2,6 +2,7 @@ dv/sva/ast_access_chk.sv
 dv/sva/ast_collar_chk.sv
 dv/sva/ast_fail_fifo_chk.sv
 dv/sva/ast_apb_regs_chk.sv
+dv/sva/ast_prog_check_chk.sv
 dv/sva/ast_sequencer_chk.sv
 dv/sva/ast_addr_gen_chk.sv
 dv/sva/ast_fail_count_chk.sv

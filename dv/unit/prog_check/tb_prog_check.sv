@@ -30,6 +30,10 @@ module tb_prog_check;
   // --------------------------------------------------------------------------
   // Devices under test: eight-port mixed geometry and one-port geometry
   // --------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
   logic [511:0] order;
   logic [2:0] loop0_first;
   logic [3:0] loop0_count;
@@ -51,6 +55,8 @@ module tb_prog_check;
       .PORT_CMUX (AST_MIX8_CMUX),
       .PORT_GROUP(AST_MIX8_GROUP)
   ) u_dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
       .order      (order),
       .loop0_first(loop0_first),
       .loop0_count(loop0_count),
@@ -59,6 +65,9 @@ module tb_prog_check;
       .pause0     (pause0),
       .pause1     (pause1),
       .port_en    (port_en),
+      .tr_port    (3'd0),
+      .tr_size    (3'd0),
+      .tr_base    (16'd0),
       .err_base   (err_base),
       .rerun_ok   (rerun_ok),
       .transp_ok  (transp_ok)
@@ -70,6 +79,8 @@ module tb_prog_check;
       .PORT_CMUX (AST_A4_CMUX),
       .PORT_GROUP(AST_A4_GROUP)
   ) u_dut_one (
+      .clk        (clk),
+      .rst_n      (rst_n),
       .order      (order),
       .loop0_first(loop0_first),
       .loop0_count(loop0_count),
@@ -78,6 +89,9 @@ module tb_prog_check;
       .pause0     (pause0),
       .pause1     (pause1),
       .port_en    (port_en),
+      .tr_port    (3'd0),
+      .tr_size    (3'd0),
+      .tr_base    (16'd0),
       .err_base   (err_one),
       .rerun_ok   (rerun_one),
       .transp_ok  (transp_one)
@@ -94,6 +108,8 @@ module tb_prog_check;
       .PORT_CMUX (AST_TR8_CMUX),
       .PORT_GROUP(AST_TR8_GROUP)
   ) u_dut_eight (
+      .clk        (clk),
+      .rst_n      (rst_n),
       .order      (order),
       .loop0_first(loop0_first),
       .loop0_count(loop0_count),
@@ -102,6 +118,9 @@ module tb_prog_check;
       .pause0     (pause0),
       .pause1     (pause1),
       .port_en    (port_en),
+      .tr_port    (3'd0),
+      .tr_size    (3'd0),
+      .tr_base    (16'd0),
       .err_base   (err_eight),
       .rerun_ok   (rerun_eight),
       .transp_ok  (transp_eight)
@@ -136,9 +155,16 @@ module tb_prog_check;
     foreach (entries[n]) order[n*32+:32] = entries[n];
   endtask
 
+  // The check of new inputs is complete after the second rising edge that
+  // samples them.
+  task automatic settle();
+    repeat (2) @(posedge clk);
+    #1;
+  endtask
+
   task automatic expect_code(input string name, input int code, input int rerun = -1,
                              input int transp = -1);
-    #1;
+    settle();
     checks++;
     if (err_base !== 4'(code)) begin
       errors++;
@@ -155,7 +181,7 @@ module tb_prog_check;
   endtask
 
   task automatic expect_code_eight(input string name, input int code);
-    #1;
+    settle();
     checks++;
     if (err_eight !== 4'(code)) begin
       errors++;
@@ -274,11 +300,36 @@ module tb_prog_check;
   // --------------------------------------------------------------------------
   // Cases
   // --------------------------------------------------------------------------
+  task automatic expect_power_on(input string name);
+    checks++;
+    if (err_base !== AST_ERR_NONE || rerun_ok !== 1'b1 || transp_ok !== 1'b0 ||
+        err_one !== AST_ERR_NONE || err_eight !== AST_ERR_NONE) begin
+      errors++;
+      $error("%s: err_base %0d %0d %0d, rerun_ok %b, transp_ok %b", name, err_base, err_one,
+             err_eight, rerun_ok, transp_ok);
+    end
+  endtask
+
   initial begin
+    // The registers of both stages reset to the check of the power-on
+    // configuration, so the outputs keep it through the first edges.
+    reset_config();
+    @(posedge clk);
+    #1;
+    expect_power_on("in reset");
     check_rom();
+    @(negedge clk);
+    rst_n = 1'b1;
+    #1;
+    expect_power_on("out of reset");
+    @(posedge clk);
+    #1;
+    expect_power_on("first edge out of reset");
+    @(posedge clk);
+    #1;
+    expect_power_on("second edge out of reset");
 
     // power-on program
-    reset_config();
     expect_code("power-on program", 0, 1, 0);
     checks++;
     if (err_one !== 4'd0) begin
@@ -291,7 +342,7 @@ module tb_prog_check;
     port_en = 8'h00;
     expect_code("no port enabled", AST_ERR_PORTS);
     port_en = 8'hFE;
-    #1;
+    settle();
     checks++;
     if (err_one !== AST_ERR_PORTS) begin
       errors++;
@@ -465,6 +516,27 @@ module tb_prog_check;
     expect_code("loop in transparent program", 0, 0, 0);
     set_program('{element(3), END});
     expect_code("read of the wrong polarity", 0, 0, 0);
+
+    // two edges from a change to its check, the old check held in between
+    reset_config();
+    expect_code("before the latency change", 0);
+    @(posedge clk);
+    #1;
+    port_en = 8'h00;
+    @(posedge clk);
+    #1;
+    checks++;
+    if (err_base !== AST_ERR_NONE) begin
+      errors++;
+      $error("one edge after a change: err_base %0d, expected the old check 0", err_base);
+    end
+    @(posedge clk);
+    #1;
+    checks++;
+    if (err_base !== AST_ERR_PORTS) begin
+      errors++;
+      $error("two edges after a change: err_base %0d, expected %0d", err_base, AST_ERR_PORTS);
+    end
 
     if (errors == 0) $display("TEST PASSED (%0d checks)", checks);
     else $error("TEST FAILED (%0d of %0d checks)", errors, checks);

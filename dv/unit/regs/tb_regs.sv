@@ -294,6 +294,7 @@ module tb_regs;
   int clear_count = 0;
   int last_clear_cycle = -1;
   int last_start_cycle = -1;
+  int last_abort_cycle = -1;
   logic [1:0] last_start_mode;
   logic last_start_transparent;
   logic [3:0] last_start_err;
@@ -309,7 +310,10 @@ module tb_regs;
         last_start_transparent = cmd_transparent;
         last_start_err = cmd_start_err;
       end
-      if (cmd_abort) abort_count++;
+      if (cmd_abort) begin
+        abort_count++;
+        last_abort_cycle = cycle;
+      end
       if (cmd_continue) continue_count++;
       if (pop) pop_count++;
       if (count_clear) begin
@@ -345,6 +349,48 @@ module tb_regs;
     end
     access_cycle = cycle;
     read_data = prdata;
+    slave_error = pslverr;
+    @(posedge clk);
+    #1;
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  // Two writes with no idle cycle between them, so the second access phase
+  // is two edges after the first.
+  int first_cycle;
+  logic first_error;
+
+  task automatic apb_write_pair(input logic [11:0] addr, input logic [31:0] data,
+                                input logic [11:0] next_addr, input logic [31:0] next_data,
+                                input logic [3:0] strb = 4'hF);
+    @(posedge clk);
+    #1;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = addr;
+    pwdata  = data;
+    pstrb   = strb;
+    @(posedge clk);
+    #1;
+    penable = 1'b1;
+    @(negedge clk);
+    check("first of a pair without wait", pready, 1'b1);
+    first_cycle = cycle;
+    first_error = pslverr;
+    @(posedge clk);
+    #1;
+    penable = 1'b0;
+    paddr   = next_addr;
+    pwdata  = next_data;
+    pstrb   = 4'hF;
+    @(posedge clk);
+    #1;
+    penable = 1'b1;
+    @(negedge clk);
+    check("second of a pair without wait", pready, 1'b1);
+    access_cycle = cycle;
     slave_error = pslverr;
     @(posedge clk);
     #1;
@@ -692,7 +738,7 @@ module tb_regs;
     expect_read("CTRL after starts", 12'h004, 32'h0000_0050);
     start_with("START back to normal", 32'h0000_0001, 4'd0);
 
-    // a configuration write is seen by a start in the next cycle
+    // a configuration write is seen by a start in the next access
     expect_write("PORT_EN none", 12'h010, 32'h0, 4'hF, 1'b0);
     start_with("START no port", 32'h0000_0001, 4'd2);
     start_with("START no port mode 3", 32'h0000_0031, 4'd2);
@@ -754,6 +800,163 @@ module tb_regs;
     check("por_start second rise", start_count, starts + 2);
     por_start = 1'b0;
     expect_write("CTRL normal", 12'h004, 32'h0, 4'hF, 1'b0);
+  endtask
+
+  // Every case starts from a complete check, and a write that takes effect at
+  // edge w holds an idle start until edge w + 3.
+  task automatic test_pending_start();
+    int starts;
+    int aborts;
+    int continues;
+
+    // START in the access right after a configuration write waits one edge
+    idle(3);
+    starts = start_count;
+    apb_write_pair(12'h010, 32'h0, 12'h004, 32'h0000_0001);
+    idle(2);
+    check("pair: configuration write accepted", first_error, 1'b0);
+    check("pair: START accepted", slave_error, 1'b0);
+    check("pair: one start", start_count, starts + 1);
+    check("pair: start one edge after the START access", last_start_cycle, access_cycle + 1);
+    check("pair: start edge is w + 3", last_start_cycle, first_cycle + 3);
+    check("pair: start checked against the new PORT_EN", last_start_err, AST_ERR_PORTS);
+    expect_write("pair: PORT_EN restore", 12'h010, {24'h0, EXIST}, 4'hF, 1'b0);
+
+    // MODE written with a START that waits is still the MODE of that start
+    idle(3);
+    starts = start_count;
+    apb_write_pair(12'h020, 32'h7, 12'h004, 32'h0000_0021);
+    idle(2);
+    check("pair with MODE: one start", start_count, starts + 1);
+    check("pair with MODE: start edge", last_start_cycle, access_cycle + 1);
+    check("pair with MODE: mode", last_start_mode, 2'd2);
+    check("pair with MODE: start error", last_start_err, 4'd0);
+    expect_read("pair with MODE: CTRL", 12'h004, 32'h0000_0020);
+    expect_write("pair with MODE: CTRL normal", 12'h004, 32'h0, 4'hF, 1'b0);
+    expect_write("pair with MODE: PAUSE0 restore", 12'h020, 32'h1, 4'hF, 1'b0);
+
+    // a por_start rise one edge after a write waits two edges, and a
+    // configuration write in that window is refused
+    idle(3);
+    starts = start_count;
+    fork
+      apb_write_pair(12'h010, 32'h0, 12'h024, 32'h0000_0009);
+      begin
+        @(negedge clk);
+        while (!(psel && penable)) @(negedge clk);
+        @(posedge clk);
+        #1;
+        por_start = 1'b1;
+      end
+    join
+    idle(2);
+    check("por window: first write accepted", first_error, 1'b0);
+    check("por window: write while pending refused", slave_error, 1'b1);
+    check("por window: one start", start_count, starts + 1);
+    check("por window: start edge is w + 3", last_start_cycle, first_cycle + 3);
+    check("por window: start checked against the new PORT_EN", last_start_err, AST_ERR_PORTS);
+    expect_read("por window: refused write had no effect", 12'h024, 32'h1);
+    por_start = 1'b0;
+    expect_write("por window: PORT_EN restore", 12'h010, {24'h0, EXIST}, 4'hF, 1'b0);
+
+    // A CTRL write while pending sets MODE, its START joins, CONTINUE has no
+    // effect and ABORT is held to the cycle after the start edge. The test
+    // stands in for the sequencer and goes busy after an accepted start.
+    idle(3);
+    starts = start_count;
+    aborts = abort_count;
+    continues = continue_count;
+    fork
+      apb_write_pair(12'h028, 32'h0000_0200, 12'h004, 32'h0000_0027);
+      begin
+        @(negedge clk);
+        while (!(psel && penable)) @(negedge clk);
+        @(posedge clk);
+        #1;
+        por_start = 1'b1;
+      end
+      begin
+        @(negedge clk);
+        while (!cmd_start) @(negedge clk);
+        @(posedge clk);
+        #1;
+        st_busy = 1'b1;
+      end
+    join
+    idle(2);
+    check("CTRL while pending: accepted", slave_error, 1'b0);
+    check("CTRL while pending: one start", start_count, starts + 1);
+    check("CTRL while pending: start edge is w + 3", last_start_cycle, first_cycle + 3);
+    check("CTRL while pending: MODE taken", last_start_mode, 2'd2);
+    check("CTRL while pending: start error", last_start_err, 4'd0);
+    check("CTRL while pending: held abort acts once", abort_count, aborts + 1);
+    check("CTRL while pending: held abort after the start edge", last_abort_cycle,
+          last_start_cycle + 1);
+    check("CTRL while pending: no continue", continue_count, continues);
+    st_busy = 1'b0;
+    expect_read("CTRL while pending: CTRL fields taken", 12'h004, 32'h0000_0020);
+    por_start = 1'b0;
+
+    // a held ABORT is dropped when the start is refused
+    idle(3);
+    starts = start_count;
+    aborts = abort_count;
+    fork
+      apb_write_pair(12'h028, 32'h0000_0100, 12'h004, 32'h0000_0032);
+      begin
+        @(negedge clk);
+        while (!(psel && penable)) @(negedge clk);
+        @(posedge clk);
+        #1;
+        por_start = 1'b1;
+      end
+    join
+    idle(3);
+    check("refused while pending: one start", start_count, starts + 1);
+    check("refused while pending: MODE 3 refused", last_start_err, AST_ERR_MODE);
+    check("refused while pending: held abort dropped", abort_count, aborts);
+    por_start = 1'b0;
+    expect_write("refused while pending: CTRL normal", 12'h004, 32'h0, 4'hF, 1'b0);
+
+    // por_start rising at the edge of a configuration write
+    idle(3);
+    starts = start_count;
+    fork
+      apb_write(12'h010, 32'h0, 4'hF);
+      begin
+        @(posedge clk);
+        @(posedge clk);
+        #1;
+        por_start = 1'b1;
+      end
+    join
+    check("por at the write edge: write accepted", slave_error, 1'b0);
+    idle(3);
+    check("por at the write edge: one start", start_count, starts + 1);
+    check("por at the write edge: start edge is w + 3", last_start_cycle, access_cycle + 3);
+    check("por at the write edge: start error", last_start_err, AST_ERR_PORTS);
+    por_start = 1'b0;
+    expect_write("por at the write edge: PORT_EN restore", 12'h010, {24'h0, EXIST}, 4'hF, 1'b0);
+
+    // a write with no strobe still restarts the check
+    idle(3);
+    starts = start_count;
+    apb_write_pair(12'h03C, 32'h0, 12'h004, 32'h0000_0001, 4'h0);
+    idle(2);
+    check("no-strobe pair: start edge", last_start_cycle, access_cycle + 1);
+    check("no-strobe pair: one start", start_count, starts + 1);
+    expect_read("no-strobe pair: SEED unchanged", 12'h03C, 32'h1);
+
+    // a START while busy is passed on at once, to be refused
+    idle(3);
+    starts = start_count;
+    st_busy = 1'b1;
+    apb_write_pair(12'h004, 32'h0, 12'h004, 32'h0000_0001);
+    idle(2);
+    check("busy pair: start at the access", last_start_cycle, access_cycle);
+    check("busy pair: one start", start_count, starts + 1);
+    st_busy = 1'b0;
+    idle(1);
   endtask
 
   task automatic test_fifo_view();
@@ -1035,6 +1238,28 @@ module tb_regs;
     expect_write("TR_WINDOW driven", 12'h188, 32'h0, 4'hF, 1'b1);
   endtask
 
+  // The transparent slice must end within the port. A single r0 element is
+  // in transparent form.
+  task automatic test_transparent_check();
+    expect_write("ORDER0 r0", 12'h040, 32'h0000_0002, 4'hF, 1'b0);
+    expect_write("ORDER1 END", 12'h044, 32'hC000_0000, 4'hF, 1'b0);
+    expect_write("TR_CTRL port 1 code 0", 12'h180, 32'h0000_0001, 4'hF, 1'b0);
+    expect_write("TR_BASE 16", 12'h184, 32'h0000_0010, 4'hF, 1'b0);
+    start_with("START slice 16 to 32 of 32 words", 32'h0000_0041, 4'd0);
+    expect_write("TR_BASE 32", 12'h184, 32'h0000_0020, 4'hF, 1'b0);
+    start_with("START slice 32 to 48 of 32 words", 32'h0000_0041, AST_ERR_TRANSP);
+    expect_write("TR_CTRL port 1 code 1", 12'h180, 32'h0000_0011, 4'hF, 1'b0);
+    expect_write("TR_BASE 16 at S 32", 12'h184, 32'h0000_0010, 4'hF, 1'b0);
+    start_with("START base bits below S ignored", 32'h0000_0041, 4'd0);
+    expect_write("TR_CTRL port 3 code 1", 12'h180, 32'h0000_0013, 4'hF, 1'b0);
+    start_with("START slice larger than the port", 32'h0000_0041, AST_ERR_TRANSP);
+    expect_write("CTRL normal", 12'h004, 32'h0, 4'hF, 1'b0);
+    expect_write("TR_CTRL restore", 12'h180, 32'h0, 4'hF, 1'b0);
+    expect_write("TR_BASE restore", 12'h184, 32'h0, 4'hF, 1'b0);
+    expect_write("ORDER0 restore", 12'h040, ORDER_RESET[0], 4'hF, 1'b0);
+    expect_write("ORDER1 restore", 12'h044, ORDER_RESET[1], 4'hF, 1'b0);
+  endtask
+
   // ==========================================================================
   // Serial register access
   // ==========================================================================
@@ -1122,6 +1347,7 @@ module tb_regs;
     test_busy();
     test_commands();
     test_por_start();
+    test_pending_start();
     test_fifo_view();
     test_status();
     test_blocked();
@@ -1129,6 +1355,7 @@ module tb_regs;
     test_count_clear();
     test_misr();
     test_transparent_regs();
+    test_transparent_check();
     test_tdr();
     test_reset_again();
     idle(2);
