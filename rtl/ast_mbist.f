@@ -12,6 +12,7 @@ rtl/ast_reg_command.v
 rtl/ast_reg_readout.v
 rtl/ast_prog_check.v
 rtl/ast_element_rom.v
+rtl/ast_down_count.v
 rtl/ast_sequencer.v
 rtl/ast_addr_gen.v
 rtl/ast_data_fn.v
@@ -25,5 +26,6 @@ rtl/ast_mbist.v
 rtl/ast_lookahead.v
 rtl/ast_fail_count.v
 rtl/ast_misr.v
+rtl/ast_tr_order.v
 rtl/ast_tr_window.v
 rtl/ast_transparent.v

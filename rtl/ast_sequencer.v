@@ -107,26 +107,7 @@ module ast_sequencer #(
   localparam [DRAIN_W-1:0] DRAIN_BASE = 3'd3;
   localparam [AST_MAX_PORTS-1:0] EXIST_PORTS = (1 << NUM_PORTS) - 1;
 
-  // --------------------------------------------------------------------------
-  // Counts
-  // --------------------------------------------------------------------------
-  localparam integer COUNT_BYTES = 4;
-
-  // A 32-bit count is decremented by bytes, each borrowing from the zero test
-  // of the bytes below it, so no path ripples through all 32 bits.
-  function [31:0] count_minus_one;
-    input [31:0] value;
-    integer part;
-    reg borrow;
-    begin
-      count_minus_one = value;
-      borrow = 1'b1;
-      for (part = 0; part < COUNT_BYTES; part = part + 1) begin
-        count_minus_one[part*8+:8] = value[part*8+:8] - {7'd0, borrow};
-        borrow = borrow && (value[part*8+:8] == 8'd0);
-      end
-    end
-  endfunction
+  localparam integer COUNT_W = 32;
 
   // --------------------------------------------------------------------------
   // Group constants
@@ -165,13 +146,19 @@ module ast_sequencer #(
   reg [AST_MAX_PORTS-1:0] run_ports;
   reg [AST_MAX_PORTS-1:0] grp_ports;
   reg [AST_MAX_PORTS-1:0] done_ports;
-  reg [31:0] grant_count;
+  wire grant_count_one;
   reg [DRAIN_W-1:0] drain_count;
   reg [DRAIN_W-1:0] abort_count;
   reg stopping;
   reg issue_done;
   reg pausing;
-  reg [31:0] pause_count;
+  wire pause_count_one;
+
+  // full counts, read only by the checkers
+  // verilator lint_off UNUSEDSIGNAL
+  wire [COUNT_W-1:0] grant_count;
+  wire [COUNT_W-1:0] pause_count;
+  // verilator lint_on UNUSEDSIGNAL
   reg cur_valid;
   reg [AST_ROM_W-1:0] cur_element;
   wire [AST_OPNUM_W-1:0] op_count;
@@ -179,26 +166,34 @@ module ast_sequencer #(
   // --------------------------------------------------------------------------
   // Group selection
   // --------------------------------------------------------------------------
-  reg [AST_MAX_GROUPS-1:0] cfg_groups;
+  reg [AST_MAX_GROUPS-1:0] march_groups;
+  reg [AST_MAX_GROUPS-1:0] tr_groups;
   reg [AST_MAX_GROUPS-1:0] run_groups;
-  reg [AST_GROUP_W-1:0] first_group;
+  reg [AST_GROUP_W-1:0] march_first;
+  reg [AST_GROUP_W-1:0] tr_first;
   reg [AST_GROUP_W-1:0] next_group;
   reg next_exists;
   integer g;
 
   // a transparent run holds the TR_CTRL port alone
   wire [AST_MAX_PORTS-1:0] tr_port_bit = {{(AST_MAX_PORTS - 1) {1'b0}}, 1'b1} << cfg_tr_port;
-  wire    [ AST_MAX_PORTS-1:0] start_ports =
-      (cmd_transparent ? tr_port_bit : cfg_port_en) & EXIST_PORTS;
+  wire [AST_MAX_PORTS-1:0] march_ports = cfg_port_en & EXIST_PORTS;
+  wire [AST_MAX_PORTS-1:0] tr_ports = tr_port_bit & EXIST_PORTS;
+  wire [AST_MAX_PORTS-1:0] start_ports = cmd_transparent ? tr_ports : march_ports;
 
+  // The first group is found for both kinds of run, so the TRANSPARENT value
+  // of a start write, which arrives late, only selects between them.
   always @* begin
     for (g = 0; g < AST_MAX_GROUPS; g = g + 1) begin
-      cfg_groups[g] = |(start_ports & tab_ports[g*AST_MAX_PORTS+:AST_MAX_PORTS]);
-      run_groups[g] = |(run_ports & tab_ports[g*AST_MAX_PORTS+:AST_MAX_PORTS]);
+      march_groups[g] = |(march_ports & tab_ports[g*AST_MAX_PORTS+:AST_MAX_PORTS]);
+      tr_groups[g]    = |(tr_ports & tab_ports[g*AST_MAX_PORTS+:AST_MAX_PORTS]);
+      run_groups[g]   = |(run_ports & tab_ports[g*AST_MAX_PORTS+:AST_MAX_PORTS]);
     end
-    first_group = {AST_GROUP_W{1'b0}};
+    march_first = {AST_GROUP_W{1'b0}};
+    tr_first    = {AST_GROUP_W{1'b0}};
     for (g = AST_MAX_GROUPS - 1; g >= 0; g = g - 1) begin
-      if (cfg_groups[g]) first_group = g[AST_GROUP_W-1:0];
+      if (march_groups[g]) march_first = g[AST_GROUP_W-1:0];
+      if (tr_groups[g]) tr_first = g[AST_GROUP_W-1:0];
     end
     next_group  = {AST_GROUP_W{1'b0}};
     next_exists = 1'b0;
@@ -210,10 +205,16 @@ module ast_sequencer #(
     end
   end
 
+  wire [AST_GROUP_W-1:0] first_group = cmd_transparent ? tr_first : march_first;
+  wire [AST_MAX_PORTS-1:0] march_load = tab_ports[march_first*AST_MAX_PORTS+:AST_MAX_PORTS] &
+      march_ports;
+  wire [AST_MAX_PORTS-1:0] tr_load = tab_ports[tr_first*AST_MAX_PORTS+:AST_MAX_PORTS] & tr_ports;
+  wire [AST_MAX_PORTS-1:0] next_load = tab_ports[next_group*AST_MAX_PORTS+:AST_MAX_PORTS] &
+      run_ports;
+
   wire [AST_GROUP_W-1:0] load_group = (state == ST_IDLE) ? first_group : next_group;
   wire [AST_MAX_PORTS-1:0] load_ports =
-      tab_ports[load_group*AST_MAX_PORTS+:AST_MAX_PORTS] &
-      ((state == ST_IDLE) ? start_ports : run_ports);
+      (state == ST_IDLE) ? (cmd_transparent ? tr_load : march_load) : next_load;
 
   // --------------------------------------------------------------------------
   // Look-ahead
@@ -274,7 +275,7 @@ module ast_sequencer #(
 
   wire grant = (state == ST_WAIT) && ((hold_ack & grp_ports) == grp_ports) && !abort_now;
   wire timeout = (state == ST_WAIT) && !grant && !abort_now &&
-      (cfg_grant_timeout != 32'd0) && (grant_count == 32'd1);
+      (cfg_grant_timeout != 32'd0) && grant_count_one;
   wire resume_continue = (state == ST_HALT) && st_stopped && cmd_continue && !abort_now;
   wire resume_rerun = (state == ST_HALT) && st_wait_drain && (fifo_count == 5'd0) && !abort_now;
   wire pass_go = grant || resume_continue || resume_rerun;
@@ -282,26 +283,20 @@ module ast_sequencer #(
   // --------------------------------------------------------------------------
   // Pause lengths
   // --------------------------------------------------------------------------
-  // The pause registers are copied here one cycle late with their last count
-  // precomputed, so no pause load sees a 32-bit decrement. The copy is current
-  // whenever it is used, because a pause is taken at least one cycle after the
-  // start edge and PAUSE0 and PAUSE1 cannot be written while busy.
-  reg [31:0] pause0_last;
-  reg [31:0] pause1_last;
+  // The non-zero tests of the pause registers are copied here one cycle late.
+  // The copy is current whenever it is used, because a pause is taken at least
+  // one cycle after the start edge and PAUSE0 and PAUSE1 cannot be written
+  // while busy.
   reg pause0_set;
   reg pause1_set;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pause0_last <= 32'd0;
-      pause1_last <= 32'd0;
-      pause0_set  <= 1'b0;
-      pause1_set  <= 1'b0;
+      pause0_set <= 1'b0;
+      pause1_set <= 1'b0;
     end else begin
-      pause0_last <= count_minus_one(cfg_pause0);
-      pause1_last <= count_minus_one(cfg_pause1);
-      pause0_set  <= (cfg_pause0 != 32'd0);
-      pause1_set  <= (cfg_pause1 != 32'd0);
+      pause0_set <= (cfg_pause0 != 32'd0);
+      pause1_set <= (cfg_pause1 != 32'd0);
     end
   end
 
@@ -315,10 +310,10 @@ module ast_sequencer #(
   wire [AST_OPCNT_W-1:0] cur_ops = cur_element[0+:AST_OPCNT_W];
   wire [AST_OPIDX_W-1:0] op_next_index = op_index_is + 3'd1;
   wire cur_addr_done = cur_valid && (op_next_index == cur_ops);
-  wire [31:0] head_pause_last = head_pause_sel ? pause1_last : pause0_last;
+  wire [COUNT_W-1:0] head_pause_len = head_pause_sel ? cfg_pause1 : cfg_pause0;
   wire head_pauses = head_pause && (head_pause_sel ? pause1_set : pause0_set);
   wire want_head = !issue_done && (cur_valid ? (cur_addr_done && ag_last) : !pausing);
-  wire pause_over = pausing && (pause_count == 32'd0);
+  wire pause_over = pausing && pause_count_one;
 
   assign take_element = issue_en &&
       ((want_head && head_valid && !head_end && !head_pauses) || pause_over);
@@ -335,10 +330,7 @@ module ast_sequencer #(
   wire pass_complete = (pass_end && !end_stop) || (tr_holding && tr_end);
   wire pass_stopped = (halt_issue && (drain_count == 3'd0) && !abort_now) || end_stop;
   wire group_end = pass_complete || timeout;
-  wire group_next = group_end && next_exists;
-  wire run_end = (group_end && !next_exists) || ((state == ST_ABORT) && (abort_count == 3'd0));
 
-  assign restart = start_ok || group_next || pass_stopped;
   assign ag_load = take_element;
   assign ag_step = step_addr;
   assign run_start = start_ok;
@@ -369,20 +361,34 @@ module ast_sequencer #(
   // Run control
   // --------------------------------------------------------------------------
   wire fail_seen_next = st_fail_seen || fail_any_ks;
-  wire [AST_MAX_PORTS-1:0] done_ports_next = pass_complete ? (done_ports | grp_ports) : done_ports;
-  wire [AST_MAX_PORTS-1:0] untested_next = run_ports & ~done_ports_next;
 
-  // run end and untested ports as they are when no ABORT acts in this cycle
+  // Decisions as they are when no ABORT acts in this cycle. The run control
+  // below takes them after ABORT, so the late command path meets only the
+  // last selection.
   wire grant_held = (state == ST_WAIT) && ((hold_ack & grp_ports) == grp_ports);
   wire timeout_held = (state == ST_WAIT) && !grant_held &&
-      (cfg_grant_timeout != 32'd0) && (grant_count == 32'd1);
+      (cfg_grant_timeout != 32'd0) && grant_count_one;
   wire pass_end_held = running && issue_done && !halt_issue && (drain_count == 3'd0);
   wire pass_complete_held = (pass_end_held && !(stop_hit && (run_mode != AST_MODE_NORMAL))) ||
       (tr_holding && tr_end);
   wire run_end_held = ((pass_complete_held || timeout_held) && !next_exists) ||
       ((state == ST_ABORT) && (abort_count == 3'd0));
-  wire [AST_MAX_PORTS-1:0] untested_held =
-      run_ports & ~(pass_complete_held ? (done_ports | grp_ports) : done_ports);
+  wire [AST_MAX_PORTS-1:0] done_ports_next =
+      pass_complete_held ? (done_ports | grp_ports) : done_ports;
+  wire [AST_MAX_PORTS-1:0] untested_next = run_ports & ~done_ports_next;
+  wire resume_held = (state == ST_HALT) &&
+      ((st_stopped && cmd_continue) || (st_wait_drain && (fifo_count == 5'd0)));
+
+  wire group_next_held = (pass_complete_held || timeout_held) && next_exists;
+  wire pass_stopped_held = (halt_issue && (drain_count == 3'd0)) ||
+      (pass_end_held && stop_hit && (run_mode != AST_MODE_NORMAL));
+
+  // The look-ahead restarts in every idle cycle and at every edge that ends a
+  // pass or a wait, before the stop, ABORT and next-group decisions, so the
+  // late command and stop_hit paths do not reach it. Each such edge leaves
+  // the pass, and a restart where the run then ends is never seen.
+  assign restart = idle || pass_end_held || (halt_issue && (drain_count == 3'd0)) ||
+      timeout_held || (tr_holding && tr_end);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -392,7 +398,6 @@ module ast_sequencer #(
       done_ports       <= {AST_MAX_PORTS{1'b0}};
       hold_req         <= {AST_MAX_PORTS{1'b0}};
       test_mode        <= {AST_MAX_PORTS{1'b0}};
-      grant_count      <= 32'd0;
       abort_count      <= {DRAIN_W{1'b0}};
       run_mode         <= AST_MODE_NORMAL;
       geo_words        <= {AST_WORDS_W{1'b0}};
@@ -439,7 +444,7 @@ module ast_sequencer #(
       else if (fail_any_ks) st_fail_seen <= 1'b1;
 
       // group load at the start edge and at every move to the next group
-      if (start_ok || group_next) begin
+      if (start_ok || (group_next_held && !abort_now)) begin
         state         <= ST_WAIT;
         st_group      <= load_group;
         grp_ports     <= load_ports;
@@ -453,20 +458,20 @@ module ast_sequencer #(
         state         <= ST_ABORT;
         st_stopped    <= 1'b0;
         st_wait_drain <= 1'b0;
-      end else if (run_end) begin
+      end else if (run_end_held) begin
         state <= ST_IDLE;
         hold_req <= {AST_MAX_PORTS{1'b0}};
         st_done <= 1'b1;
         st_aborted <= (state == ST_ABORT) || st_tr_abort_held || (tr_holding && cmd_abort);
         st_pass     <= (state != ST_ABORT) && !st_tr_abort_held && !(tr_holding && cmd_abort) &&
             !fail_seen_next && (untested_next == 0);
-      end else if (grant) begin
+      end else if (grant_held) begin
         state <= ST_RUN;
-      end else if (pass_stopped) begin
+      end else if (pass_stopped_held) begin
         state <= ST_HALT;
         if (run_mode == AST_MODE_RERUN) st_wait_drain <= 1'b1;
         else st_stopped <= 1'b1;
-      end else if (resume_continue || resume_rerun) begin
+      end else if (resume_held) begin
         state         <= ST_RUN;
         st_stopped    <= 1'b0;
         st_wait_drain <= 1'b0;
@@ -479,12 +484,6 @@ module ast_sequencer #(
       else if (idle || pass_complete || (state == ST_ABORT && abort_count == 3'd0))
         test_mode <= {AST_MAX_PORTS{1'b0}};
 
-      // The timeout count is loaded in every cycle outside the wait and at a
-      // timeout, which covers each load of a group without the late stop_hit
-      // and command paths behind group_next.
-      if (state != ST_WAIT || timeout) grant_count <= cfg_grant_timeout;
-      else if (grant_count != 32'd0) grant_count <= count_minus_one(grant_count);
-
       // The drain after an ABORT is loaded in every cycle before it, so the
       // late command path does not reach it. grp_lat only changes at a group
       // load, which an ABORT never meets in the same cycle.
@@ -495,7 +494,7 @@ module ast_sequencer #(
 
       // the same as the run_end branch above, with ABORT taken last
       if (start_ok) st_untested <= {AST_MAX_PORTS{1'b0}};
-      else if (run_end_held && !abort_now) st_untested <= untested_held;
+      else if (run_end_held && !abort_now) st_untested <= untested_next;
       if (tr_holding && cmd_abort) st_tr_abort_held <= 1'b1;
     end
   end
@@ -509,7 +508,6 @@ module ast_sequencer #(
       cur_element <= {AST_ROM_W{1'b0}};
       issue_done  <= 1'b0;
       pausing     <= 1'b0;
-      pause_count <= 32'd0;
       stopping    <= 1'b0;
       drain_count <= {DRAIN_W{1'b0}};
     end else if (pass_go) begin
@@ -530,10 +528,7 @@ module ast_sequencer #(
       end
 
       if (take_pause) begin
-        pausing     <= 1'b1;
-        pause_count <= head_pause_last;
-      end else if (issue_en && pausing && pause_count != 32'd0) begin
-        pause_count <= count_minus_one(pause_count);
+        pausing <= 1'b1;
       end
 
       if (take_end) issue_done <= 1'b1;
@@ -545,6 +540,40 @@ module ast_sequencer #(
       end
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Grant timeout and pause counts
+  // --------------------------------------------------------------------------
+  // The timeout count is loaded in every cycle outside the wait and at its
+  // last count, which covers each load of a group without the late stop_hit
+  // and command paths behind group_next. A grant or ABORT that overrides the
+  // timeout leaves the wait, so that load is never seen.
+  ast_down_count #(
+      .WIDTH(COUNT_W)
+  ) u_grant_count (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load      ((state != ST_WAIT) || grant_count_one),
+      .load_value(cfg_grant_timeout),
+      .dec       (1'b1),
+      .count     (grant_count),
+      .at_one    (grant_count_one)
+  );
+
+  // The head's pause length is loaded in every cycle outside a pause, so the
+  // load is free of the issue decision. A pause of P starts at P and ends at
+  // a count of 1, which needs no decrement at the load.
+  ast_down_count #(
+      .WIDTH(COUNT_W)
+  ) u_pause_count (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load      (!pausing),
+      .load_value(head_pause_len),
+      .dec       (issue_en && pausing && !pause_count_one),
+      .count     (pause_count),
+      .at_one    (pause_count_one)
+  );
 
   // --------------------------------------------------------------------------
   // Op counter

@@ -34,6 +34,7 @@ module ast_transparent (
   localparam integer FILE_W = AST_ORDER_DEPTH * AST_ENTRY_BITS;
   localparam integer SIZE_LOG2_W = 4;
   localparam integer INDEX_W = 9;
+  localparam integer SLICE_ADDR_W = 8;
   localparam integer WINDOW_W = 16;
   localparam integer PEND_W = AST_ENTRY_W + 1;
 
@@ -175,31 +176,23 @@ module ast_transparent (
   // ==========================================================================
   // Slice order
   // ==========================================================================
-  wire [AST_ADDR_W-1:0] order_addr;
-  // verilator lint_off UNUSEDSIGNAL
-  wire order_last;
-  // verilator lint_on UNUSEDSIGNAL
-  wire [AST_WORDS_W-1:0] geo_words = {{(AST_WORDS_W - 1) {1'b0}}, 1'b1} << slice_log2;
+  wire [SLICE_ADDR_W-1:0] order_addr;
 
-  // The generator samples the direction both one edge before a load and at
-  // the load, so the prediction pass holds it up until its first read loads.
-  wire order_down = !(state == ST_IDLE || (predicting && read_index == {INDEX_W{1'b0}})) &&
-      pend_down;
+  // The prediction pass runs up, and its first load comes before the element
+  // decode has a direction to give.
+  wire order_down = !predicting && pend_down;
 
-  ast_addr_gen u_order (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .geo_words    (geo_words),
-      .geo_rows     (geo_words),
-      .geo_cmux_log2({AST_CMUX_LOG2_W{1'b0}}),
-      .geo_abits    ({1'b0, slice_log2}),
-      .nxt_order    (cfg_order[AST_ENT_ORD_LSB+:AST_ENT_ORD_W]),
-      .nxt_down     (order_down),
-      .nxt_i        (5'd0),
-      .load         (do_read && (read_index == {INDEX_W{1'b0}})),
-      .step         (do_read && (read_index != {INDEX_W{1'b0}})),
-      .addr_is      (order_addr),
-      .last         (order_last)
+  ast_tr_order #(
+      .ADDR_W(SLICE_ADDR_W)
+  ) u_order (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .slice_log2(slice_log2),
+      .order     (cfg_order[AST_ENT_ORD_LSB+:AST_ENT_ORD_W]),
+      .down      (order_down),
+      .load      (do_read && (read_index == {INDEX_W{1'b0}})),
+      .step      (do_read && (read_index != {INDEX_W{1'b0}})),
+      .addr_is   (order_addr)
   );
 
   // ==========================================================================
@@ -211,16 +204,17 @@ module ast_transparent (
   reg tag_down_is;
   reg tag_pol_is;
   reg [LAG_LOG2-1:0] tag_slot_is;
-  reg [AST_ADDR_W-1:0] write_addr_is;
+  reg [SLICE_ADDR_W-1:0] write_addr_is;
 
-  wire [AST_ADDR_W-1:0] window_addr;
+  wire [SLICE_ADDR_W-1:0] window_addr;
   wire [AST_DATA_W-1:0] window_data;
   wire capture_valid;
   wire capture_predict;
   wire [LAG_LOG2-1:0] capture_slot;
 
   ast_tr_window #(
-      .DEPTH_LOG2(LAG_LOG2)
+      .DEPTH_LOG2(LAG_LOG2),
+      .ADDR_W    (SLICE_ADDR_W)
   ) u_window (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -235,7 +229,9 @@ module ast_transparent (
       .rd_data     (window_data)
   );
 
-  assign tr_addr_is  = slice_base | (tr_read_is ? order_addr : write_addr_is);
+  wire [SLICE_ADDR_W-1:0] slice_offset = tr_read_is ? order_addr : write_addr_is;
+
+  assign tr_addr_is  = slice_base | {{(AST_ADDR_W - SLICE_ADDR_W) {1'b0}}, slice_offset};
   assign tr_wmask_is = {AST_DATA_W{1'b1}};
 
   // ==========================================================================
@@ -345,7 +341,7 @@ module ast_transparent (
       tr_valid_is     <= 1'b0;
       tr_read_is      <= 1'b0;
       tr_wdata_is     <= {AST_DATA_W{1'b0}};
-      write_addr_is   <= {AST_ADDR_W{1'b0}};
+      write_addr_is   <= {SLICE_ADDR_W{1'b0}};
       tag_predict_is  <= 1'b0;
       tag_first_is    <= 1'b0;
       tag_last_is     <= 1'b0;

@@ -47,8 +47,8 @@ module ast_sequencer_chk (
     input logic         head_valid,
     input logic         take_pause,
     input logic         head_pause_sel,
-    input logic [ 31:0] pause0_last,
-    input logic [ 31:0] pause1_last,
+    input logic [ 31:0] pause_count,
+    input logic         pause_count_one,
     input logic         pause0_set,
     input logic         pause1_set,
     input logic         pausing,
@@ -60,7 +60,8 @@ module ast_sequencer_chk (
 
   `include "ast_defs.vh"
 
-  // sequencer state code of ST_ABORT
+  // sequencer state codes of ST_RUN and ST_ABORT
+  localparam logic [2:0] STATE_RUN = 3'd2;
   localparam logic [2:0] STATE_ABORT = 3'd4;
 
   // --------------------------------------------------------------------------
@@ -74,6 +75,10 @@ module ast_sequencer_chk (
   logic [31:0] pause_gap;
   // the current pass has issued at least one op
   logic        pass_has_op;
+  // cycles without an op since the last op, saturating
+  logic [32:0] op_gap;
+  // an ABORT acted since the last pass start
+  logic        abort_seen;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -82,15 +87,18 @@ module ast_sequencer_chk (
       pause_len   <= 32'd0;
       pause_gap   <= 32'd0;
       pass_has_op <= 1'b0;
+      op_gap      <= 33'd0;
+      abort_seen  <= 1'b0;
     end else begin
       if (op_valid_is) since_op <= 8'd0;
       else if (since_op != 8'hFF) since_op <= since_op + 8'd1;
 
+      // An ABORT or a stop may cut a pause short, and no op ends it then.
       if (take_pause) begin
         pause_open <= 1'b1;
         pause_len  <= head_pause_sel ? cfg_pause1 : cfg_pause0;
         pause_gap  <= 32'd0;
-      end else if (pause_open && op_valid_is) begin
+      end else if (pause_open && (op_valid_is || abort_now || halt_issue || pass_start)) begin
         pause_open <= 1'b0;
       end else if (pause_open) begin
         pause_gap <= pause_gap + 32'd1;
@@ -98,6 +106,12 @@ module ast_sequencer_chk (
 
       if (pass_start) pass_has_op <= 1'b0;
       else if (op_valid_is) pass_has_op <= 1'b1;
+
+      if (op_valid_is) op_gap <= 33'd0;
+      else if (op_gap != {33{1'b1}}) op_gap <= op_gap + 33'd1;
+
+      if (pass_start) abort_seen <= 1'b0;
+      else if (abort_now) abort_seen <= 1'b1;
     end
   end
 
@@ -196,14 +210,51 @@ module ast_sequencer_chk (
   // --------------------------------------------------------------------------
   // the sequencer's late copy of the pause registers matches them in a pass
   a_pause_copy :
-  assert property (running |-> pause0_last == cfg_pause0 - 32'd1 &&
-      pause1_last == cfg_pause1 - 32'd1 && pause0_set == (cfg_pause0 != 32'd0) &&
+  assert property (running |-> pause0_set == (cfg_pause0 != 32'd0) &&
       pause1_set == (cfg_pause1 != 32'd0));
+
+  // a pause is loaded with its register value and ends at a count of 1
+  a_pause_load :
+  assert property (take_pause |=> pause_count == $past(head_pause_sel ? cfg_pause1 : cfg_pause0));
+
+  a_pause_end_flag :
+  assert property (pausing |-> pause_count != 32'd0 && pause_count_one == (pause_count == 32'd1));
 
   a_pause_not_long :
   assert property (pause_open && !op_valid_is |-> pause_gap < pause_len);
   a_pause_exact :
   assert property (pause_open && op_valid_is |-> pause_gap == pause_len);
+
+  // Between two ops of a pass an op issues every cycle, except for exactly
+  // the length of a pause. A stop, a resume and a group change start a new
+  // pass, and an ABORT issues nothing more.
+  a_gap_is_pause :
+  assert property (op_valid_is && pass_has_op && op_gap != 33'd0 |->
+      pause_open && op_gap == {1'b0, pause_len});
+
+  // The pause proof's invariants, in a normal-mode pass without an ABORT,
+  // where a pause can only end by its count.
+  wire pause_quiet = run_mode == AST_MODE_NORMAL && !abort_seen;
+
+  a_pausing_gap :
+  assert property (pause_quiet && pausing |-> pause_open && !op_valid_is);
+
+  a_pausing_state :
+  assert property (pause_quiet && pausing |-> state == STATE_RUN && !stopping && !issue_done &&
+      !cur_valid && head_valid && !head_end);
+
+  a_pausing_count :
+  assert property (pause_quiet && pausing |-> pause_gap + pause_count == pause_len &&
+      pause_count <= pause_len && pause_count != 32'd0);
+
+  a_pause_open_pausing :
+  assert property (pause_quiet && pause_open |-> pausing || op_valid_is);
+
+  int pause_gaps = 0;
+
+  always @(posedge clk) if (rst_n && op_valid_is && pass_has_op && op_gap != 33'd0) pause_gaps++;
+
+  final $display("ast_sequencer_chk: %0d gaps between ops checked as pauses", pause_gaps);
 
   // --------------------------------------------------------------------------
   // Stop, abort and release

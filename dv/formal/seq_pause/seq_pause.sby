@@ -23,7 +23,7 @@ cover: depth 48
 smtbmc yices
 
 [script]
-read_slang -D FORMAL ast_element_rom.v ast_lookahead.v ast_sequencer.v seq_pause_top.sv --top seq_pause_top
+read_slang -D FORMAL ast_element_rom.v ast_lookahead.v ast_down_count.v ast_sequencer.v seq_pause_top.sv --top seq_pause_top
 prep -top seq_pause_top
 
 [files]
@@ -32,5 +32,6 @@ prep -top seq_pause_top
 ../../../dv/include/ast_cluster_cfg.vh
 ../../../rtl/ast_element_rom.v
 ../../../rtl/ast_lookahead.v
+../../../rtl/ast_down_count.v
 ../../../rtl/ast_sequencer.v
 seq_pause_top.sv

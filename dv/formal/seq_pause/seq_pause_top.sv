@@ -223,8 +223,11 @@ module seq_pause_top (
       assert (!u_seq.pausing || (in_gap && !op_valid_is));
       assert (!u_seq.pausing || (u_seq.state == 3'd2 && !u_seq.stopping && !u_seq.issue_done &&
                                  !u_seq.cur_valid && u_seq.head_valid && !u_seq.head_end));
-      assert (!u_seq.pausing || (gap + u_seq.pause_count + 32'd1 == gap_expected));
-      assert (!u_seq.pausing || (u_seq.pause_count < gap_expected));
+      assert (!u_seq.pausing || (gap + u_seq.pause_count == gap_expected));
+      assert (!u_seq.pausing || (u_seq.pause_count <= gap_expected && u_seq.pause_count != 32'd0));
+      assert (u_seq.u_pause_count.low_zero == (u_seq.pause_count[15:0] == 16'd0));
+      assert (u_seq.u_pause_count.at_zero == (u_seq.pause_count == 32'd0));
+      assert (u_seq.u_pause_count.at_one == (u_seq.pause_count == 32'd1));
       assert (!in_gap || u_seq.pausing || op_valid_is);
     end
   end

@@ -59,6 +59,8 @@ module fv_transparent_restore #(
       .PORT_CMUX (AST_PORT_CMUX),
       .PORT_GROUP(AST_PORT_GROUP)
   ) u_check (
+      .clk        (clk),
+      .rst_n      (rst_n),
       .order      (cfg_order),
       .loop0_first(3'd0),
       .loop0_count(4'd1),
@@ -69,6 +71,7 @@ module fv_transparent_restore #(
       .port_en    (8'h01),
       .tr_port    (3'd0),
       .tr_size    (3'd0),
+      .tr_base    (16'd0),
       .err_base   (err_base),
       .err_base_tr(err_base_tr),
       .rerun_ok   (rerun_ok),
@@ -76,12 +79,12 @@ module fv_transparent_restore #(
       .tr_size_ok (tr_size_ok)
   );
 
-  // A program the start check accepts. The automaton order needs at least
-  // four cells, so the eight-word slice takes orders 0, 2 and 4.
+  // A program the start check accepts (assumed below, once the check is
+  // complete). The automaton order needs at least four cells, so the
+  // eight-word slice takes orders 0, 2 and 4.
   wire [2:0] first_order = entries[AST_ENT_ORD_LSB+:AST_ENT_ORD_W];
 
   always_comb begin
-    a_program_accepted : assume (transp_ok && err_base_tr == AST_ERR_NONE);
     a_order_defined : assume (first_order != AST_ORD_CA);
   end
 
@@ -109,6 +112,12 @@ module fv_transparent_restore #(
   end
 
   wire tr_go = (cycle == GO_CYCLE);
+
+  // The check registers hold the check of the program two edges out of
+  // reset, so the program is constrained from the start cycle on.
+  always_comb begin
+    if (cycle >= GO_CYCLE) a_program_accepted : assume (transp_ok && err_base_tr == AST_ERR_NONE);
+  end
 
   // ==========================================================================
   // Engine, collar and memory

@@ -33,7 +33,7 @@ cover: depth 49
 smtbmc yices
 
 [script]
-read_slang -D FORMAL -I . -G CLUSTER=5 -G PROGRAM_ENTRIES=2 -G WIDTH_LIMIT=1 ast_element_rom.v ast_prog_check.v ast_addr_gen.v ast_misr.v ast_tr_window.v ast_transparent.v ast_collar.v fv_transparent_restore.sv --top fv_transparent_restore
+read_slang -D FORMAL -I . -G CLUSTER=5 -G PROGRAM_ENTRIES=2 -G WIDTH_LIMIT=1 ast_element_rom.v ast_prog_check.v ast_tr_order.v ast_misr.v ast_tr_window.v ast_transparent.v ast_collar.v fv_transparent_restore.sv --top fv_transparent_restore
 prep -top fv_transparent_restore
 
 [files]
@@ -43,7 +43,7 @@ prep -top fv_transparent_restore
 ../../../dv/include/ast_cluster_cfg.vh
 ../../../rtl/ast_element_rom.v
 ../../../rtl/ast_prog_check.v
-../../../rtl/ast_addr_gen.v
+../../../rtl/ast_tr_order.v
 ../../../rtl/ast_misr.v
 ../../../rtl/ast_tr_window.v
 ../../../rtl/ast_transparent.v

@@ -38,10 +38,40 @@ module tb_transparent;
   // ==========================================================================
   // Reference order and signature
   // ==========================================================================
+  // automaton state i of the up order: 0, then the seed and its successors,
+  // with the rule vectors of the reference model
+  function automatic int ca_state(input int size, input int i);
+    int width;
+    int rule;
+    int state;
+    int next;
+    width = $clog2(size);
+    case (width)
+      4: rule = 'h05;
+      5: rule = 'h01;
+      6: rule = 'h01;
+      7: rule = 'h04;
+      8: rule = 'h06;
+      default: rule = 0;
+    endcase
+    if (i == 0) return 0;
+    state = 1;
+    for (int n = 1; n < i; n++) begin
+      next = 0;
+      for (int m = 0; m < width; m++) begin
+        if (((m > 0) && state[m-1]) ^ ((m < width - 1) && state[m+1]) ^ (rule[m] && state[m]))
+          next |= 1 << m;
+      end
+      state = next;
+    end
+    return state;
+  endfunction
+
   function automatic int visit(input int order, input int size, input int i);
     case (order)
       2: return (i % 2 == 0) ? i / 2 : size - 1 - (i - 1) / 2;
       4: return i ^ (i >> 1);
+      5: return ca_state(size, i);
       default: return i;
     endcase
   endfunction
@@ -145,6 +175,8 @@ module tb_transparent;
     // ------------------------------------------------------------------------
     // Behavioural SRAM with one optional stuck-at cell
     // ------------------------------------------------------------------------
+    // the memory decodes the low address bits alone, so a slice at the top of
+    // the 16-bit space lands on its last words
     logic [DATA_W-1:0] mem[WORDS];
     logic [DATA_W-1:0] snapshot[WORDS];
     logic [DATA_W-1:0] read_stage[1:3];
@@ -159,12 +191,14 @@ module tb_transparent;
     endfunction
 
     always @(posedge clk) begin
-      if (mem_req && !mem_we) read_stage[1] <= faulty(mem_addr, mem[mem_addr]) & WMASK;
+      if (mem_req && !mem_we) read_stage[1] <= faulty(mem_addr, mem[mem_addr%WORDS]) & WMASK;
       else read_stage[1] <= {DATA_W{1'bx}};
       read_stage[2] <= read_stage[1];
       read_stage[3] <= read_stage[2];
       if (mem_req && mem_we)
-        mem[mem_addr] <= faulty(mem_addr, (mem[mem_addr] & ~mem_wmask) | (mem_wdata & mem_wmask));
+        mem[mem_addr%WORDS] <= faulty(
+            mem_addr, (mem[mem_addr%WORDS] & ~mem_wmask) | (mem_wdata & mem_wmask)
+        );
     end
 
     assign mem_rdata = read_stage[lat];
@@ -178,13 +212,16 @@ module tb_transparent;
     int outside = 0;
     int record_entry[$];
     longint record_num[$];
+    int read_addr[$];
 
     always @(posedge clk) begin
       if (tr_go) begin
         go_edge = edge_count;
         ops = 0;
         outside = 0;
+        read_addr.delete();
       end
+      if (tr_valid_is && tr_read_is && test_mode) read_addr.push_back(tr_addr_is);
       if (tr_end) end_edge = edge_count;
       if (mem_req && test_mode) begin
         ops++;
@@ -227,13 +264,44 @@ module tb_transparent;
       for (int i = 0; i < size; i++)
       state = misr_step(
           state,
-          (inverse ? ~snapshot[slice_base+visit(
+          (inverse ? ~snapshot[(slice_base+visit(
               order, size, i
-          )] : snapshot[slice_base+visit(
-              order, size, i)]) & WMASK
+          ))%WORDS] : snapshot[(slice_base+visit(
+              order, size, i))%WORDS]) & WMASK
       );
       return state;
     endfunction
+
+    // reads in visit order: the prediction pass up, then every element in its
+    // own direction
+    task automatic check_reads(input string label, input int order, input bit downs[$]);
+      int size;
+      int wrong;
+      int n;
+      int position;
+      int want;
+      size  = 1 << slice_log2;
+      wrong = 0;
+      check($sformatf("%s lat %0d: reads", label, lat), read_addr.size(),
+            (downs.size() + 1) * size);
+      if (read_addr.size() == (downs.size() + 1) * size) begin
+        for (int element = 0; element <= downs.size(); element++) begin
+          for (int i = 0; i < size; i++) begin
+            n = element * size + i;
+            position = (element > 0 && downs[element-1]) ? size - 1 - i : i;
+            want = slice_base | visit(order, size, position);
+            if (read_addr[n] != want) begin
+              wrong++;
+              if (wrong <= 3)
+                $error(
+                    "%s lat %0d: read %0d at %0h, expected %0h", label, lat, n, read_addr[n], want
+                );
+            end
+          end
+        end
+      end
+      check($sformatf("%s lat %0d: reads out of order", label, lat), wrong, 0);
+    endtask
 
     task automatic check_run(input string label, input int k, input int order, input bit last_down,
                              input bit faulted);
@@ -252,13 +320,11 @@ module tb_transparent;
       if (!faulted) begin
         check($sformatf("%s lat %0d: mismatch", label, lat), tr_mismatch, 0);
         check($sformatf("%s lat %0d: records", label, lat), record_entry.size(), 0);
-        if (order != 5) begin
-          checks++;
-          if (misr_state !== (last_down ? '0 : predicted(order, 1'b0))) begin
-            errors++;
-            $error("%s lat %0d: MISR %0h, expected %0h", label, lat, misr_state,
-                   last_down ? '0 : predicted(order, 1'b0));
-          end
+        checks++;
+        if (misr_state !== (last_down ? '0 : predicted(order, 1'b0))) begin
+          errors++;
+          $error("%s lat %0d: MISR %0h, expected %0h", label, lat, misr_state,
+                 last_down ? '0 : predicted(order, 1'b0));
         end
       end
     endtask
@@ -332,12 +398,14 @@ module tb_transparent;
     repeat (2) @(negedge clk);
   endtask
 
-  task automatic run_all(input string label, input int p, input int order, input bit faulted);
+  task automatic run_all(input string label, input int p, input int order, input bit faulted,
+                         input bit at_top = 1'b0);
     bit last_down;
     last_down = programs[p].down[programs[p].down.size()-1];
     load_program(p, order);
     if (!faulted) begin
       slice_base = 16'($urandom_range(0, WORDS / (1 << slice_log2) - 1) << slice_log2);
+      if (at_top) slice_base = 16'hFFFF & ~16'((1 << slice_log2) - 1);
       g_bench[1].fill(0);
       g_bench[2].fill(0);
       g_bench[3].fill(0);
@@ -346,10 +414,12 @@ module tb_transparent;
     g_bench[1].check_run(label, programs[p].k, order, last_down, faulted);
     g_bench[2].check_run(label, programs[p].k, order, last_down, faulted);
     g_bench[3].check_run(label, programs[p].k, order, last_down, faulted);
+    g_bench[1].check_reads(label, order, programs[p].down);
+    g_bench[3].check_reads(label, order, programs[p].down);
   endtask
 
   int orders[4] = '{0, 2, 4, 5};
-  int sizes[3] = '{4, 6, 8};
+  int sizes[5] = '{4, 5, 6, 7, 8};
   string label;
 
   initial begin
@@ -376,6 +446,15 @@ module tb_transparent;
           label = $sformatf("S %0d order %0d program %0d", 1 << sizes[s], orders[o], p);
           run_all(label, p, orders[o], 1'b0);
         end
+      end
+    end
+
+    // slices at the top of the address space
+    foreach (sizes[s]) begin
+      foreach (orders[o]) begin
+        slice_log2 = 4'(sizes[s]);
+        label = $sformatf("top S %0d order %0d", 1 << sizes[s], orders[o]);
+        run_all(label, 2, orders[o], 1'b0, 1'b1);
       end
     end
 
@@ -442,28 +521,5 @@ module tb_transparent;
     else $error("TEST FAILED: %0d of %0d checks", errors, checks);
     $finish;
   end
-
-  bind ast_transparent ast_transparent_chk u_chk (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .tr_go         (tr_go),
-      .state         (state),
-      .slice_log2    (slice_log2),
-      .slice_base    (slice_base),
-      .grp_lat       (grp_lat),
-      .width_mask    (width_mask),
-      .cap_data_cs   (cap_data_cs),
-      .tr_valid_is   (tr_valid_is),
-      .tr_read_is    (tr_read_is),
-      .tr_addr_is    (tr_addr_is),
-      .tr_wdata_is   (tr_wdata_is),
-      .tag_predict_is(tag_predict_is),
-      .tr_busy       (tr_busy),
-      .tr_end        (tr_end),
-      .tr_fail_ks    (tr_fail_ks),
-      .read_index    (read_index),
-      .write_index   (write_index),
-      .cur_has_write (cur_has_write)
-  );
 
 endmodule

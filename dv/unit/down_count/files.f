@@ -1,0 +1,3 @@
+rtl/ast_down_count.v
+dv/sva/ast_down_count_chk.sv
+dv/unit/down_count/tb_down_count.sv
