@@ -10,8 +10,8 @@ The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported only faults they could
 show. A second review of the plan added cases R1 to R6. Every finding was
 fixed in the plan and the specification, and each row names the tests or runs
-that would fail if the fault came back. Test names are those printed by
-``make test`` (unit, top and case tests) or the make target named.
+that would fail if the fault came back. Test names are those printed by ``make
+test`` (unit, top and case tests) or the make target named.
 
 Findings
 ========
@@ -124,3 +124,58 @@ The cases of the second review are listed below.
      - high
      - Stop-on-fail stops at the first failing record at or after SKIP, stored or not.
      - top.continue_full, case.l3_final_read_stop, case.g2_stuckcol_rerun
+
+The program check was later moved off the write cycle, with a pending start.
+R7 and R8 are the hazards that change was designed around. R9 to R14 are the
+cases of its review, which was given only the requirements and the
+specification. They are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R7
+     - The program check ran on the next-state configuration in the cycle of the write and missed the 96 MHz clock. A check moved to the registered values would let a START right after a configuration write act on the old result.
+     - high
+     - The check is a two-stage pipeline on the registered configuration. Every accepted configuration write restarts it, and a start waits as a pending start until ``w + 3``.
+     - top.startcheck_flips, top.startcheck_flips_tdr, unit.prog_check, unit.regs
+   * - R8
+     - A START over the serial register left pending while an APB write changed the configuration would be checked against one program and run another.
+     - high
+     - Configuration writes are refused with ``pslverr`` while a start is pending, up to and including the start edge.
+     - top.startcheck_mixed, top.startcheck_pending
+   * - R9
+     - A START joining a pending start had its MODE and TRANSPARENT ignored, so a transparent test could run as a destructive march.
+     - medium
+     - A CTRL write while a start is pending sets MODE and TRANSPARENT as when idle, and the start is checked with the values in force at ``s``.
+     - top.startcheck_pending
+   * - R10
+     - An ABORT written after a START but before the start edge was lost, and a master that never granted held the block busy.
+     - medium
+     - An ABORT written while a start is pending is held and acts at ``s + 1`` if the start is accepted.
+     - top.startcheck_pending, top.startcheck_tr_base
+   * - R11
+     - A ``por_start`` rise at the edge of a configuration write, also at the first edge out of reset, had two readings of its start edge.
+     - medium
+     - The write takes effect and the start acts at ``w + 3`` when no start was pending.
+     - top.startcheck_pending, top.startcheck_por_write, top.startcheck_por
+   * - R12
+     - A loop variable of BG 7 or ORDER 7 could take a value with no defined code and still be accepted by the text of the LOOP rule.
+     - medium
+     - Any value outside BG 0 to 4 or ORDER 0 to 5 is refused with code 4.
+     - top.startcheck_flips, model tests
+   * - R13
+     - The PORTS and ORDER rules refused transparent starts that PORT_EN and the group geometry do not affect.
+     - medium
+     - A transparent start skips codes 2 and 6.
+     - case.tr_a6_port_en_zero, case.tr_mix8_port_en_zero, case.tr_l3_gray_rows24, case.tr_st4_gray_port2
+   * - R14
+     - A TR_BASE written past the last whole slice made the transparent engine address words beyond the memory, and the advance after a run was not specified for aborts and timeouts.
+     - high
+     - A slice that ends above WORDS is refused with code 8. TR_BASE advances at ``r`` of a completed run only, and wraps to 0 when the next slice would not fit.
+     - top.startcheck_tr_base, case.tr_l3_refuse_slice_end, case.tr_st4_refuse_slice_end
