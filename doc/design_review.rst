@@ -10,8 +10,8 @@ The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported only faults they could
 show. A second review of the plan added cases R1 to R6. Every finding was
 fixed in the plan and the specification, and each row names the tests or runs
-that would fail if the fault came back. Test names are those printed by ``make
-test`` (unit, top and case tests) or the make target named.
+that would fail if the fault came back. Test names are those printed by
+``make test`` (unit, top and case tests) or the make target named.
 
 Findings
 ========
