@@ -72,6 +72,19 @@ module ast_collar_chk #(
   a_read_data_passes :
   assert property (disable iff (1'b0) func_rdata == mem_rdata);
 
+  // test mode as the collar sees it, registered here apart from the design
+  logic test_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) test_seen_q <= 1'b0;
+    else test_seen_q <= test_mode;
+  end
+
+  a_bypass_after_release :
+  assert property (disable iff (!rst_n)
+    !test_seen_q |-> mem_req == func_req && mem_we == func_we && mem_addr == func_addr &&
+                     mem_wdata == func_wdata && mem_wmask == func_wmask);
+
   // Sampled at the falling clock edge: from a random start state the simulator
   // only applies a reset that was already low at time 0 at the first rising
   // edge, where real flops would have been cleared by the reset level.

@@ -3,7 +3,8 @@
 // ============================================================================
 
 module seq_issue_top #(
-    parameter integer CLUSTER = 0
+    parameter integer CLUSTER = 0,
+    parameter integer PASS_COVER = 0
 ) (
     input wire       clk,
     input wire       rst_n,
@@ -41,6 +42,22 @@ module seq_issue_top #(
 
   always @* begin
     if (initial_cycle) assume (!rst_n);
+  end
+
+  // One start, an immediate grant and no fails. These only narrow the
+  // environment of the proofs, so a cover reached under them is reachable
+  // there too, and the solver meets no free input on the way.
+  reg start_sent = 1'b0;
+  always @(posedge clk) if (!initial_cycle) start_sent <= 1'b1;
+
+  always @* begin
+    if (PASS_COVER != 0 && !initial_cycle) begin
+      assume (rst_n);
+      assume (cmd_start == !start_sent);
+      assume (hold_ack == 8'hFF);
+      assume (!fail_any_ks);
+      assume (fifo_count == 5'd0);
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -114,6 +131,11 @@ module seq_issue_top #(
       .cmd_mode         (2'd0),
       .cmd_transparent  (1'b0),
       .cmd_start_err    (4'd0),
+      .bus_valid        (1'b0),
+      .access_start     (1'b0),
+      .access_abort     (1'b0),
+      .access_continue  (1'b0),
+      .access_start_err (4'd0),
       .hold_req         (hold_req),
       .hold_ack         (hold_ack),
       .test_mode        (test_mode),
@@ -207,12 +229,18 @@ module seq_issue_top #(
     end
   end
 
-  // element turnaround seen by the cover
+  // element turnaround and pass end seen by the covers
   reg first_element_done;
+  reg last_op_done;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) first_element_done <= 1'b0;
-    else first_element_done <= op_valid_is && op_entry_is == 4'd0 && ag_last;
+    if (!rst_n) begin
+      first_element_done <= 1'b0;
+      last_op_done       <= 1'b0;
+    end else begin
+      first_element_done <= op_valid_is && op_entry_is == 4'd0 && ag_last;
+      if (op_valid_is && op_entry_is == 4'd6 && ag_last) last_op_done <= 1'b1;
+    end
   end
 
   always @(posedge clk) begin
@@ -223,9 +251,11 @@ module seq_issue_top #(
       assert (!test_mode_rose || op_valid_is);
       // the look-ahead is never late
       assert (!(u_seq.running && !u_seq.halt_issue && u_seq.want_head) || u_seq.head_valid);
-      // The whole pass is too deep for the cover depth. The turnaround from
-      // entry 0 to entry 1 is the shallowest point past an element end.
-      cover (first_element_done && op_valid_is && op_entry_is == 4'd1 && op_index_is == 3'd0);
+      // the shallowest point past an element end, and the release after
+      // the last op of the pass
+      if (PASS_COVER == 0)
+        cover (first_element_done && op_valid_is && op_entry_is == 4'd1 && op_index_is == 3'd0);
+      else cover (last_op_done && test_mode_q && test_mode == 8'd0 && st_done && st_pass);
     end
   end
 
