@@ -17,6 +17,7 @@ localparam integer AST_CLUSTER_TR8  = 5;
 localparam integer AST_CLUSTER_G2   = 6;
 localparam integer AST_CLUSTER_ST4  = 7;
 localparam integer AST_CLUSTER_TR256 = 8;
+localparam integer AST_CLUSTER_W8   = 9;
 
 // ----------------------------------------------------------------------------
 // Tables, port 0 in the low field
@@ -95,11 +96,20 @@ localparam [8*AST_CFG_WIDTH_W-1:0] AST_TR256_WIDTH = {7'd0,  7'd0,  7'd0,  7'd0,
 localparam [8*AST_CFG_LAT_W-1:0]   AST_TR256_LAT   = {2'd0,  2'd0,  2'd0,  2'd0,  2'd0,  2'd3,    2'd2,    2'd1};
 localparam [8*AST_CFG_GROUP_W-1:0] AST_TR256_GROUP = {3'd0,  3'd0,  3'd0,  3'd0,  3'd0,  3'd2,    3'd1,    3'd0};
 
+// eight ports in one group, latencies 1 to 3
+localparam integer                 AST_W8_PORTS   = 8;
+localparam [8*AST_CFG_WORDS_W-1:0] AST_W8_WORDS   = {17'd32, 17'd32, 17'd32, 17'd32, 17'd32, 17'd32, 17'd32, 17'd32};
+localparam [8*AST_CFG_CMUX_W-1:0]  AST_W8_CMUX    = {6'd4,   6'd4,   6'd4,   6'd4,   6'd4,   6'd4,   6'd4,   6'd4};
+localparam [8*AST_CFG_WIDTH_W-1:0] AST_W8_WIDTH   = {7'd64,  7'd24,  7'd40,  7'd3,   7'd16,  7'd33,  7'd8,   7'd72};
+localparam [8*AST_CFG_LAT_W-1:0]   AST_W8_LAT     = {2'd2,   2'd1,   2'd3,   2'd2,   2'd1,   2'd3,   2'd2,   2'd1};
+localparam [8*AST_CFG_GROUP_W-1:0] AST_W8_GROUP   = {3'd0,   3'd0,   3'd0,   3'd0,   3'd0,   3'd0,   3'd0,   3'd0};
+
 // ----------------------------------------------------------------------------
 // Selection by CLUSTER
 // ----------------------------------------------------------------------------
 localparam integer AST_NUM_PORTS =
     (CLUSTER == AST_CLUSTER_TR256) ? AST_TR256_PORTS :
+    (CLUSTER == AST_CLUSTER_W8)   ? AST_W8_PORTS   :
     (CLUSTER == AST_CLUSTER_A6)   ? AST_A6_PORTS   :
     (CLUSTER == AST_CLUSTER_L2)   ? AST_L2_PORTS   :
     (CLUSTER == AST_CLUSTER_L3)   ? AST_L3_PORTS   :
@@ -110,6 +120,7 @@ localparam integer AST_NUM_PORTS =
 
 localparam [8*AST_CFG_WORDS_W-1:0] AST_PORT_WORDS =
     (CLUSTER == AST_CLUSTER_TR256) ? AST_TR256_WORDS :
+    (CLUSTER == AST_CLUSTER_W8)   ? AST_W8_WORDS   :
     (CLUSTER == AST_CLUSTER_A6)   ? AST_A6_WORDS   :
     (CLUSTER == AST_CLUSTER_L2)   ? AST_L2_WORDS   :
     (CLUSTER == AST_CLUSTER_L3)   ? AST_L3_WORDS   :
@@ -120,6 +131,7 @@ localparam [8*AST_CFG_WORDS_W-1:0] AST_PORT_WORDS =
 
 localparam [8*AST_CFG_CMUX_W-1:0] AST_PORT_CMUX =
     (CLUSTER == AST_CLUSTER_TR256) ? AST_TR256_CMUX :
+    (CLUSTER == AST_CLUSTER_W8)   ? AST_W8_CMUX    :
     (CLUSTER == AST_CLUSTER_A6)   ? AST_A6_CMUX    :
     (CLUSTER == AST_CLUSTER_L2)   ? AST_L2_CMUX    :
     (CLUSTER == AST_CLUSTER_L3)   ? AST_L3_CMUX    :
@@ -130,6 +142,7 @@ localparam [8*AST_CFG_CMUX_W-1:0] AST_PORT_CMUX =
 
 localparam [8*AST_CFG_WIDTH_W-1:0] AST_PORT_WIDTH =
     (CLUSTER == AST_CLUSTER_TR256) ? AST_TR256_WIDTH :
+    (CLUSTER == AST_CLUSTER_W8)   ? AST_W8_WIDTH   :
     (CLUSTER == AST_CLUSTER_A6)   ? AST_A6_WIDTH   :
     (CLUSTER == AST_CLUSTER_L2)   ? AST_L2_WIDTH   :
     (CLUSTER == AST_CLUSTER_L3)   ? AST_L3_WIDTH   :
@@ -140,6 +153,7 @@ localparam [8*AST_CFG_WIDTH_W-1:0] AST_PORT_WIDTH =
 
 localparam [8*AST_CFG_LAT_W-1:0] AST_PORT_LAT =
     (CLUSTER == AST_CLUSTER_TR256) ? AST_TR256_LAT :
+    (CLUSTER == AST_CLUSTER_W8)   ? AST_W8_LAT     :
     (CLUSTER == AST_CLUSTER_A6)   ? AST_A6_LAT     :
     (CLUSTER == AST_CLUSTER_L2)   ? AST_L2_LAT     :
     (CLUSTER == AST_CLUSTER_L3)   ? AST_L3_LAT     :
@@ -150,6 +164,7 @@ localparam [8*AST_CFG_LAT_W-1:0] AST_PORT_LAT =
 
 localparam [8*AST_CFG_GROUP_W-1:0] AST_PORT_GROUP =
     (CLUSTER == AST_CLUSTER_TR256) ? AST_TR256_GROUP :
+    (CLUSTER == AST_CLUSTER_W8)   ? AST_W8_GROUP   :
     (CLUSTER == AST_CLUSTER_A6)   ? AST_A6_GROUP   :
     (CLUSTER == AST_CLUSTER_L2)   ? AST_L2_GROUP   :
     (CLUSTER == AST_CLUSTER_L3)   ? AST_L3_GROUP   :

@@ -176,6 +176,11 @@ def build_cases():
                 expect_records=True,
             )
 
+    # power-on March C- on both ports of a mixed-latency group, for the gate-level run
+    faults = [(0, fault) for fault in mixed_faults(6, 40)] + [(1, fault) for fault in mixed_faults(6, 41, port=1)]
+    cases["g2_marchc_mixed"] = case(6, "power-on March C-, four faults on each port of a mixed-latency group",
+                                    faults=faults, expect_records=True)
+
     # other marches on cluster 1
     for label, elements, seed in (
         ("mats_plus", MATS_PLUS, 11),

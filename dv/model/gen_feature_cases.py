@@ -100,6 +100,36 @@ def build_cases():
                                               registers=tr_regs(entries, 0, 0, 0), start=CTRL_TRANSPARENT)
     cases["a6_tr_refuse_size"] = case(1, "transparent start refused: S 128 above 64 words",
                                       registers=tr_regs(transparent_march(0), 0, 3, 0), start=CTRL_TRANSPARENT)
+
+    # PORT_EN and the ORDER rule do not apply to a transparent start
+    cases["tr_a6_port_en_zero"] = case(1, "transparent March C- with PORT_EN 0, S 16, linear",
+                                       registers=[(0x010, 0)] + tr_regs(transparent_march(0), 0, 0, 0x10),
+                                       start=CTRL_TRANSPARENT)
+    cases["tr_mix8_port_en_zero"] = case(4, "transparent March C- on port 4 with PORT_EN 0, S 16, Gray, 12 rows",
+                                         registers=[(0x010, 0)] + tr_regs(transparent_march(4), 4, 0, 0x20),
+                                         start=CTRL_TRANSPARENT)
+    cases["tr_mix8_port_en_other"] = case(4, "transparent March C- on port 3 with only port 0 enabled, S 32, Gray",
+                                          registers=[(0x010, 0x01)] + tr_regs(transparent_march(4), 3, 1, 0x1F),
+                                          start=CTRL_TRANSPARENT)
+    cases["tr_l3_gray_rows24"] = case(3, "transparent March C- in Gray order on 24 rows, S 16",
+                                      registers=tr_regs(transparent_march(4), 0, 0, 0x10), start=CTRL_TRANSPARENT)
+    cases["tr_l3_automaton_rows24"] = case(3, "transparent March C- in automaton order on 24 rows, S 32",
+                                           registers=tr_regs(transparent_march(5), 0, 1, 0), start=CTRL_TRANSPARENT)
+    cases["tr_st4_gray_port2"] = case(7, "transparent March C- on the 24-word port 2, S 16, Gray, TR_BASE wraps",
+                                      registers=tr_regs(transparent_march(4), 2, 0, 0), start=CTRL_TRANSPARENT)
+
+    # slice end above WORDS, and program rules that still apply
+    cases["tr_l3_refuse_slice_end"] = case(3, "transparent start refused: S 32 at TR_BASE 32 passes 48 words",
+                                           registers=tr_regs(transparent_march(0), 0, 1, 0x20),
+                                           start=CTRL_TRANSPARENT)
+    cases["tr_st4_refuse_slice_end"] = case(7, "transparent start refused: S 16 at TR_BASE 16 passes 24 words",
+                                            registers=tr_regs(transparent_march(2), 2, 0, 0x10),
+                                            start=CTRL_TRANSPARENT)
+    cases["tr_a6_refuse_loop_count"] = case(1, "transparent start refused: LOOP0 COUNT 0",
+                                            registers=[(0x028, 0)] + tr_regs(transparent_march(0), 0, 0, 0),
+                                            start=CTRL_TRANSPARENT)
+    cases["tr_a6_refuse_order6"] = case(1, "transparent start refused: ORDER 6",
+                                        registers=tr_regs(transparent_march(6), 0, 0, 0), start=CTRL_TRANSPARENT)
     return cases
 
 

@@ -16,8 +16,9 @@ from astmodel.config import Cluster, Port  # noqa: E402
 from astmodel.counters import IO_MAX, TOTAL_MAX, Counters  # noqa: E402
 from astmodel.misr import MISR_FULL, MISR_POLY, compact, forward, inverse, uncompact  # noqa: E402
 from astmodel.program import MODE_NORMAL, MODE_RERUN, MODE_STOP  # noqa: E402
-from astmodel.transparent import element_schedule, run_transparent, slice_base  # noqa: E402
-from gen_cases import elem, loop, pause, program_regs  # noqa: E402
+from astmodel.transparent import element_schedule, next_base, run_transparent, slice_base  # noqa: E402
+from gen_cases import CASE_DIR, elem, loop, pause, program_regs  # noqa: E402
+import gen_feature_cases  # noqa: E402
 
 TRANSPARENT = 0x41
 
@@ -203,7 +204,7 @@ def test_transparent_keeps_content(order, code, latency):
     assert result.window == size + 9 * size + latency + 4
     assert result.window <= 10 * size + 16
     assert result.misr == result.predicted[0]
-    assert result.next_base == (base + size) % 256
+    assert result.next_base == (base + size if base + 2 * size <= 256 else 0)
     touched = {address for _, address, _ in result.trace}
     assert touched == set(range(base, base + size))
     assert len(result.trace) == 10 * size
@@ -258,3 +259,102 @@ def test_transparent_refusals():
     assert _error(march_c(0), tr_ctrl=0x20) == 0                       # S = 64 on 64 words
     assert _error(march_c(0), tr_ctrl=0x30) == 8                       # S = 128 above WORDS
     assert _error(march_c(0), start=0x51) == 7                         # stop-on-fail
+
+
+# ----------------------------------------------------------------------------
+# Transparent start check and TR_BASE
+# ----------------------------------------------------------------------------
+def _code(number, entries, tr_ctrl=0x00, tr_base=0, start=TRANSPARENT, extra=()):
+    registers = Registers(port_count=len(cluster(number).ports))
+    for offset, value in list(extra) + program_regs(entries) + [(0x180, tr_ctrl), (0x184, tr_base)]:
+        registers.write(offset, value)
+    registers.write(0x004, start)
+    return check_start(registers, cluster(number))
+
+
+def test_transparent_start_ignores_port_enable():
+    assert _code(1, march_c(0), extra=[(0x010, 0)]) == 0
+    assert _code(4, march_c(0), tr_ctrl=0x05, extra=[(0x010, 0)]) == 0
+    # a march start still needs a port
+    assert _code(1, march_c(0), start=0x01, extra=[(0x010, 0)]) == 2
+    item = Case(cluster=1, start=TRANSPARENT, registers=[(0x010, 0)] + program_regs(march_c(0)))
+    assert run(item).lines[:3] == ["end 1 0 0 0", "cycles 0 165", "tr 0 165 10"]
+
+
+def test_transparent_gray_on_rows_that_are_not_a_power_of_two():
+    # cluster 3 has 48 words in 24 rows: Gray is refused for a march, not for a 16-word slice
+    assert _code(3, march_c(4), start=0x01) == 6
+    assert _code(3, march_c(4)) == 0
+    assert _code(3, march_c(5)) == 0
+    assert _code(3, march_c(4), tr_ctrl=0x10) == 0
+    # 2^i stays refused under the transparent rules
+    assert _code(3, march_c(3)) == 8
+
+
+def test_transparent_start_keeps_the_other_program_rules():
+    assert _code(1, [elem(4, order=6), elem(5, order=6)]) == 3                   # ENTRY
+    assert _code(1, [elem(21), elem(5)]) == 3
+    assert _code(1, march_c(0), extra=[(0x028, 0x0000)]) == 4                    # LOOP0 COUNT 0
+    assert _code(1, [elem(4), elem(5), loop(0, 2)]) == 4                         # LOOP target
+    assert _code(1, [elem(4), pause(0), elem(5)], extra=[(0x020, 0)]) == 5       # PAUSE 0
+    assert _code(1, [elem(4), pause(0), elem(5)]) == 8
+    assert _code(1, march_c(0), start=0x61) == 7                                 # MODE 2
+    assert _code(1, march_c(0), start=0x71) == 7                                 # MODE 3
+
+
+def test_loop_variable_outside_the_defined_codes_is_a_loop_error():
+    # BG 7 takes LOOP0 FIRST outside a loop body, ORDER 7 takes LOOP1 FIRST
+    assert _code(0, [elem(0, bg=7), elem(2, bg=7)], start=0x01, extra=[(0x028, 0x0104)]) == 0
+    assert _code(0, [elem(0, bg=7), elem(2, bg=7)], start=0x01, extra=[(0x028, 0x0105)]) == 4
+    assert _code(0, [elem(0, order=7), elem(2, order=7)], start=0x01, extra=[(0x02C, 0x0105)]) == 0
+    assert _code(0, [elem(0, order=7), elem(2, order=7)], start=0x01, extra=[(0x02C, 0x0106)]) == 4
+    assert _code(0, [elem(0, order=7), elem(2, order=7)], start=0x01, extra=[(0x02C, 0x0107)]) == 4
+    # inside a body of COUNT 4 the order variable runs FIRST to FIRST + 3
+    body = [elem(0, order=7), elem(2, order=7), loop(1, 0)]
+    assert _code(0, body, start=0x01, extra=[(0x02C, 0x0402)]) == 0
+    assert _code(0, body, start=0x01, extra=[(0x02C, 0x0403)]) == 4
+    # the same rule holds for a transparent start, ahead of the transparent form
+    assert _code(1, [elem(4, order=7), elem(5, order=7)], extra=[(0x02C, 0x0106)]) == 4
+    assert _code(1, [elem(4, order=7), elem(5, order=7)], extra=[(0x02C, 0x0100)]) == 8
+
+
+def test_slice_must_end_at_or_below_words():
+    # 48 words: S 32 fits only at base 0; the low bits of TR_BASE are cleared first
+    assert _code(3, march_c(0), tr_ctrl=0x10, tr_base=0) == 0
+    assert _code(3, march_c(0), tr_ctrl=0x10, tr_base=16) == 0
+    assert _code(3, march_c(0), tr_ctrl=0x10, tr_base=32) == 8
+    assert _code(3, march_c(0), tr_ctrl=0x10, tr_base=0x3F) == 8
+    assert _code(3, march_c(0), tr_ctrl=0x00, tr_base=32) == 0
+    assert _code(3, march_c(0), tr_ctrl=0x00, tr_base=48) == 8
+    assert _code(3, march_c(0), tr_ctrl=0x20) == 8
+
+
+@pytest.mark.parametrize("code, bases", [(0, [0, 16, 32, 0, 16]), (1, [0, 0, 0])])
+def test_tr_base_advances_and_wraps_over_successive_runs(code, bases):
+    geometry = cluster(3)
+    port = geometry.ports[0]
+    sram = random_sram(port.words, port.width, seed=code)
+    before = sram.cells.copy()
+    registers = registers_for(march_c(0), code << 4, tr_base=bases[0], port_count=1)
+    seen = []
+    for _ in bases:
+        seen.append(slice_base(registers.tr_base, 16 << code))
+        assert check_start(registers, geometry) == 0
+        result = run_transparent(registers, geometry, sram, port.latency)
+        assert not result.mismatch
+        registers.write(0x184, result.next_base)
+    assert seen == bases
+    assert np.array_equal(sram.cells, before)
+
+
+def test_next_base_rule():
+    assert [next_base(base, 16, 48) for base in (0, 16, 32)] == [16, 32, 0]
+    assert next_base(0, 32, 48) == 0
+    assert next_base(0, 32, 64) == 32 and next_base(32, 32, 64) == 0
+    assert next_base(0, 64, 64) == 0
+
+
+def test_committed_feature_cases_match_the_model(tmp_path):
+    gen_feature_cases.write_cases(tmp_path)
+    for generated in sorted(tmp_path.iterdir()):
+        assert (CASE_DIR / generated.name).read_text() == generated.read_text(), generated.name

@@ -723,34 +723,79 @@ module tb_top #(
   // --------------------------------------------------------------------------
   // APB requester
   // --------------------------------------------------------------------------
-  int apb_edge = 0;
+  int          apb_edge = 0;
+
+  // One process, bus_server, makes every register access. Verilator copies a
+  // task into each of its callers, and both bus paths copied into every
+  // register access made the testbench too large to compile.
+  //
+  // The APB pins are set with blocking assignments one time unit after the
+  // edge. Verilator 5.052 keeps the first of two nonblocking assignments to
+  // one variable in a time step of a suspended process, so the drop of psel
+  // at the end of an access would win over the next access started at the
+  // same edge.
+  bit          bus_request = 1'b0;
+  bit          bus_write;
+  logic [11:0] bus_address;
+  logic [31:0] bus_data;
+  logic [ 3:0] bus_strobe;
+  logic [31:0] bus_read_data;
+  logic        bus_error;
 
   // starts right after a rising edge and returns at the completing edge
   task automatic apb_access(input bit write, input logic [11:0] address, input logic [31:0] data,
                             input logic [3:0] strobe, output logic [31:0] read_data,
                             output logic error);
+    if (bus_request) $fatal(1, "two register accesses at once");
+    bus_write   = write;
+    bus_address = address;
+    bus_data    = data;
+    bus_strobe  = strobe;
+    bus_request = 1'b1;
+    wait (!bus_request);
+    read_data = bus_read_data;
+    error     = bus_error;
+  endtask
+
+  task automatic bus_transfer(input bit write, input logic [11:0] address, input logic [31:0] data,
+                              input logic [3:0] strobe, output logic [31:0] read_data,
+                              output logic error);
     if (bus_via_tdr) begin
       tdr_access(write, address, data, read_data, error);
       apb_edge = edge_n;
       return;
     end
-    psel    <= 1'b1;
-    penable <= 1'b0;
-    pwrite  <= write;
-    paddr   <= address;
-    pwdata  <= data;
-    pstrb   <= write ? strobe : 4'h0;
+    #1;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = address;
+    pwdata  = data;
+    pstrb   = write ? strobe : 4'h0;
     @(posedge clk);
-    penable <= 1'b1;
+    #1 penable = 1'b1;
     @(posedge clk);
     while (pready !== 1'b1) @(posedge clk);
     read_data = prdata;
     error     = pslverr;
     apb_edge  = edge_n;
-    psel    <= 1'b0;
-    penable <= 1'b0;
-    pwrite  <= 1'b0;
+    note_apb_access(write, address, strobe, error, apb_edge);
   endtask
+
+  // the pins drop after an access unless the next one starts at the same edge
+  initial begin : bus_server
+    forever begin
+      wait (bus_request);
+      bus_transfer(bus_write, bus_address, bus_data, bus_strobe, bus_read_data, bus_error);
+      bus_request = 1'b0;
+      #1;
+      if (!bus_request) begin
+        psel    = 1'b0;
+        penable = 1'b0;
+        pwrite  = 1'b0;
+      end
+    end
+  end
 
   task automatic apb_write(input logic [11:0] address, input logic [31:0] data);
     logic [31:0] unused;
@@ -903,8 +948,15 @@ module tb_top #(
                record.group, record.h, record.g, record.r, record.r - record.g);
       check(record.granted, $sformatf("%s: group %0d not granted", label, record.group));
       if (i == first_hold && start_edge >= 0)
-        check(record.h == start_edge, $sformatf(
-              "%s: hold_req rose at %0d, start edge %0d", label, record.h, start_edge));
+        check(record.h == start_edge_after(start_edge), $sformatf(
+              "%s: hold_req rose at %0d, START at %0d, start edge %0d",
+              label,
+              record.h,
+              start_edge,
+              start_edge_after(
+                  start_edge
+              )
+              ));
       if (i > first_hold) begin
         check(record.group > holds[i-1].group, $sformatf("%s: groups out of order", label));
         check(record.h == holds[i-1].r, $sformatf(
@@ -1021,9 +1073,24 @@ module tb_top #(
 
   task automatic expect_refusal(input string label, input logic [31:0] ctrl, input int code);
     logic [31:0] status;
+    int          done_before;
+    bit          done_was;
     any_hold_seen = 1'b0;
+    done_before = done_rise_count;
+    done_was = (done === 1'b1);
     apb_write(AST_REG_CTRL, ctrl);
     repeat (20) @(posedge clk);
+    if (!done_was && !bus_via_tdr)
+      check(done_rise_count == done_before + 1 && done_rise_edge == start_edge_after(apb_edge),
+            $sformatf(
+            "refusal %s: DONE rose at %0d, START at %0d, start edge %0d",
+            label,
+            done_rise_edge,
+            apb_edge,
+            start_edge_after(
+                apb_edge
+            )
+            ));
     apb_read(AST_REG_STATUS, status);
     $display("refusal %s: STATUS %08h", label, status);
     check(st_err(status) == code, $sformatf(
@@ -1255,7 +1322,8 @@ module tb_top #(
       hold_t record;
       record = holds[second_hold];
       $display("stale_ack: second hold %0d, grant %0d, release %0d", record.h, record.g, record.r);
-      check(record.h == release_edge + 1, "stale_ack: second hold_req did not rise at START");
+      check(record.h == start_edge_after(release_edge + 1),
+            "stale_ack: second hold_req did not rise at the start edge");
       check(record.g == record.h + 9, "stale_ack: grant edge of the second run");
       for (int i = 0; i < mem_op_edges[0].size(); i++) begin
         if (mem_op_edges[0][i] > release_edge && mem_op_edges[0][i] < record.g + 3)
@@ -1402,8 +1470,9 @@ module tb_top #(
     pwrite  <= 1'b0;
     wait_done_rise(done_before);
     @(posedge clk);
-    check(holds.size() >= count_groups() && holds[$-count_groups()+1].h == apb_edge, $sformatf(
-          "reset START at %0d, hold at %0d", apb_edge, holds[$-count_groups()+1].h));
+    check(holds.size() >= count_groups() && holds[holds.size()-count_groups()].h == apb_edge,
+          $sformatf(
+          "reset START at %0d, hold at %0d", apb_edge, holds[holds.size()-count_groups()].h));
     apb_read(AST_REG_STATUS, value);
     check(st_done(value) && st_pass(value), $sformatf("reset START: STATUS %08h", value));
     check(done === 1'b1 && pass === 1'b1, "reset START: done/pass pins");
@@ -1847,6 +1916,9 @@ module tb_top #(
 
   `include "tb_top_features.svh"
   `include "tb_top_runctl.svh"
+  `include "tb_top_cover.svh"
+  `include "tb_top_xstart.svh"
+  `include "tb_top_startcheck.svh"
 
   // --------------------------------------------------------------------------
   // Test selection
@@ -1888,11 +1960,14 @@ module tb_top #(
       else if (test_name == "stale_ack") test_stale_ack();
       else if (test_name == "pass_timeout") test_pass_timeout();
       else if (test_name == "reset_mid") test_reset_mid();
+      else if (test_name == "reset_known") test_reset_known();
       else if (test_name.substr(0, 2) == "por") test_por();
       else if (test_name == "random_init") test_random_init();
       else if (test_name == "bypass") test_bypass();
       else if (is_feature_test(test_name)) run_feature_test(test_name);
       else if (is_runctl_test(test_name)) run_runctl_test(test_name);
+      else if (is_cover_test(test_name)) run_cover_test(test_name);
+      else if (is_startcheck_test(test_name)) run_startcheck_test(test_name);
       else $fatal(1, "unknown test %s", test_name);
     end else begin
       $fatal(1, "neither +test nor +case given");

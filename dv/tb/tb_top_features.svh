@@ -182,6 +182,7 @@
     int            size;
     int            words;
     int            base;
+    int            next_base;
     int            lg;
     int            done_before;
     int            first_op;
@@ -302,8 +303,9 @@
     else $display("%s: STATUS %08h after a held ABORT (ABORTED %0d PASS %0d)", label, status,
                   status[6], status[2]);
     apb_read(AST_REG_TR_BASE, value);
-    check(value == (base + size) % words, $sformatf(
-          "%s: TR_BASE %0h after the run, expected %0h", label, value, (base + size) % words));
+    next_base = (base + 2 * size <= words) ? base + size : 0;
+    check(value == next_base, $sformatf(
+          "%s: TR_BASE %0h after the run, expected %0h", label, value, next_base));
     read_misr(misr);
     if (slice_offset(setup.order, size, 0) >= 0)
       check(misr == tr_exp_misr, $sformatf("%s: MISR %018h, expected %018h", label, misr, tr_exp_misr));
@@ -468,6 +470,7 @@
   bit                 tdr_ready_known = 1'b0;
   bit                 tdr_only = 1'b0;
   longint             tdr_update_time = 0;
+  longint             tdr_command_time = 0;
   int                 hold_rise_edges[$];
 
   // a reset on either side sends the tester back to NOT_READY polling
@@ -560,9 +563,11 @@
     logic [TDR_LEN-1:0] result;
     if (!tdr_ready_known) tdr_wait_ready(result);
     tdr_scan(tdr_command(write, address, data), result);
+    tdr_command_time = tdr_update_time;
     tdr_wait_valid(result);
     read_data = result[31:0];
     error = result[TDR_ERROR];
+    note_tdr_access(write, address, error, tdr_command_time);
   endtask
 
   task automatic tdr_write(input logic [11:0] address, input logic [31:0] data);

@@ -106,6 +106,11 @@ TOP_TESTS                    += por_7
 TOP_CLUSTER_por_7            =  7
 TOP_ARGS_por_7               =  +test=por_7
 
+# control outputs known from an unknown start (also run on the netlist)
+TOP_TESTS                    += reset_known
+TOP_CLUSTER_reset_known      =  6
+TOP_ARGS_reset_known         =  +test=reset_known
+
 # memory content and functional traffic
 TOP_TESTS                    += random_init
 TOP_CLUSTER_random_init      =  4
@@ -247,3 +252,47 @@ TOP_ARGS_saf_rstart_1        =  +case=dv/tests/cases/a4_marchc_saf +random_start
 TOP_TESTS                    += saf_rstart_2
 TOP_CLUSTER_saf_rstart_2     =  0
 TOP_ARGS_saf_rstart_2        =  +case=dv/tests/cases/a4_marchc_saf +random_start $(call SIM_RANDOM_INIT,2)
+
+# start edge after a configuration write: each checked register flipped to a refused and back to an
+# accepted value with START in the next transfer, over APB and over the serial register
+TOP_TESTS                    += startcheck_flips
+TOP_CLUSTER_startcheck_flips =  0
+TOP_ARGS_startcheck_flips    =  +test=startcheck_flips
+
+TOP_TESTS                    += startcheck_flips_tdr
+TOP_CLUSTER_startcheck_flips_tdr = 0
+TOP_ARGS_startcheck_flips_tdr =  +test=startcheck_flips +tdr +tck_half=7
+
+# requests while a start is pending, and power-on starts around reset
+TOP_TESTS                    += startcheck_pending
+TOP_CLUSTER_startcheck_pending = 0
+TOP_ARGS_startcheck_pending  =  +test=startcheck_pending
+
+TOP_TESTS                    += startcheck_por
+TOP_CLUSTER_startcheck_por   =  0
+TOP_ARGS_startcheck_por      =  +test=startcheck_por
+
+# a configuration write at the first edge out of reset meets a por_start held through reset
+TOP_TESTS                    += startcheck_por_write
+TOP_CLUSTER_startcheck_por_write = 0
+TOP_ARGS_startcheck_por_write =  +test=startcheck_por_write
+
+# TR_BASE over successive transparent runs on 48 words, and after runs with no grant
+TOP_TESTS                    += startcheck_tr_base
+TOP_CLUSTER_startcheck_tr_base = 3
+TOP_ARGS_startcheck_tr_base  =  +test=startcheck_tr_base
+
+# APB and TDR requests at fixed edge distances (a tck period of two clk periods keeps the phase)
+TOP_TESTS                    += startcheck_mixed
+TOP_CLUSTER_startcheck_mixed =  0
+TOP_ARGS_startcheck_mixed    =  +test=startcheck_mixed +tck_half=10
+
+# ABORT while waiting for a grant, STOPPED, in WAIT_DRAIN and inside a pause of 2^32-1 cycles
+TOP_TESTS                    += abort_states
+TOP_CLUSTER_abort_states     =  0
+TOP_ARGS_abort_states        =  +test=abort_states
+
+# FAIL_POP at the edge of a push, once with the FIFO full
+TOP_TESTS                    += pop_meet
+TOP_CLUSTER_pop_meet         =  0
+TOP_ARGS_pop_meet            =  +test=pop_meet

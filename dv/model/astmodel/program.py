@@ -196,16 +196,18 @@ def _loop_rules_broken(registers, entries, groups):
     if count0 == 0 or count1 > 16:
         return True
     # A resolved variable outside the defined codes (including 7 and above) is refused.
+    # With no group (a transparent port beyond the cluster) only A-independent values are known.
+    widths = [group.address_bits for group in groups] or [0]
     for entry in entries:
         if entry.kind != KIND_ELEMENT:
             continue
-        for group in groups:
+        for address_bits in widths:
             if entry.bg == 7:
-                values = _variable_values(registers, entries, entry.index, 0, group.address_bits)
+                values = _variable_values(registers, entries, entry.index, 0, address_bits)
                 if any(value not in VALID_BACKGROUNDS for value in values):
                     return True
             if entry.order == ORDER_LOOPVAR:
-                values = _variable_values(registers, entries, entry.index, 1, group.address_bits)
+                values = _variable_values(registers, entries, entry.index, 1, address_bits)
                 if any(value not in VALID_ORDERS for value in values):
                     return True
     return False
@@ -251,14 +253,27 @@ def _transparent_form_broken(entries):
     return polarity != 0
 
 
+def _transparent_groups(registers, cluster):
+    """The selected port's group, which fixes A for a LOOP1 COUNT of 0."""
+    port = registers.tr_ctrl & 0x7
+    if port >= len(cluster.ports):
+        return []
+    return cluster.groups(1 << port)
+
+
 def check_start(registers, cluster, busy=False):
     """Start error code, 0 when the start is accepted."""
     if busy:
         return ERR_BUSY
-    if registers.port_enable & ((1 << len(cluster.ports)) - 1) == 0:
+    # PORTS and ORDER do not apply to a transparent start
+    transparent = bool(registers.transparent)
+    if not transparent and registers.port_enable & ((1 << len(cluster.ports)) - 1) == 0:
         return ERR_PORTS
     entries = live_entries(registers)
-    groups = cluster.groups(registers.port_enable)
+    if transparent:
+        groups = _transparent_groups(registers, cluster)
+    else:
+        groups = cluster.groups(registers.port_enable)
 
     for entry in entries:
         if entry.kind == KIND_ELEMENT and (entry.rom >= ROM_USED or entry.order == 6 or entry.bg in (5, 6)):
@@ -276,7 +291,7 @@ def check_start(registers, cluster, busy=False):
         if position + 1 >= len(entries) or entries[position + 1].kind != KIND_ELEMENT:
             return ERR_PAUSE
 
-    if _order_rules_broken(registers, entries, groups):
+    if not transparent and _order_rules_broken(registers, entries, groups):
         return ERR_ORDER
 
     if registers.mode == 3 or (registers.transparent and registers.mode != MODE_NORMAL):

@@ -35,7 +35,9 @@ def slice_base(tr_base, size):
 
 
 def next_base(base, size, words):
-    return (base + size) % words
+    """TR_BASE after a completed run: the next slice, or 0 when it would pass WORDS."""
+    following = base + size
+    return following if following + size <= words else 0
 
 
 def slice_rules_broken(registers, cluster):
@@ -47,7 +49,10 @@ def slice_rules_broken(registers, cluster):
     # A port number beyond the cluster has no words, so it is taken as too small.
     words = cluster.ports[port].words if port < len(cluster.ports) else 0
     code = (registers.tr_ctrl >> 4) & 0x7
-    return code not in SIZE_CODES or slice_size(registers.tr_ctrl) > words
+    if code not in SIZE_CODES:
+        return True
+    size = slice_size(registers.tr_ctrl)
+    return size > words or slice_base(registers.tr_base, size) + size > words
 
 
 # ----------------------------------------------------------------------------
