@@ -76,8 +76,10 @@ module ast_access (
   // where pready stays low and the transfer waits.
   wire apb_access = psel & penable & rst_done;
 
+  // Read data is only valid in the access phase, so it comes from the
+  // register flops alone and the late select pins reach pslverr only.
   assign pready  = rst_done;
-  assign prdata  = apb_access ? bus_rdata : {AST_REG_W{1'b0}};
+  assign prdata  = bus_rdata;
   assign pslverr = apb_access & bus_err;
 
   // ==========================================================================

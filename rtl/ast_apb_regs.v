@@ -28,6 +28,13 @@ module ast_apb_regs #(
     cmd_mode,
     cmd_transparent,
     cmd_start_err,
+    start_access,
+    start_kept,
+    abort_access,
+    abort_kept,
+    continue_access,
+    start_err_access,
+    start_err_kept,
     cfg_order,
     cfg_loop0_first,
     cfg_loop0_count,
@@ -99,6 +106,7 @@ module ast_apb_regs #(
   localparam integer TR_WINDOW_W = 16;
   localparam integer TR_SIZE_W = 3;
   localparam integer COUNT_SEL_LSB = 5;
+  localparam integer IO_INDEX_W = 7;
   localparam integer LANE_W = 8;
   localparam [WORD_W-1:0] IO_COUNT_WORD0 = AST_REG_IO_COUNT0[AST_PADDR_W-1:WORD_LSB];
   localparam [WORD_W-1:0] IO_COUNT_WORDS = AST_DATA_W[WORD_W-1:0];
@@ -113,7 +121,10 @@ module ast_apb_regs #(
   input wire bus_valid;
   input wire bus_write;
   input wire bus_write_next;
+  // only the order entry index is read here, the selects come from bus_addr_next
+  // verilator lint_off UNUSEDSIGNAL
   input wire [AST_PADDR_W-1:WORD_LSB] bus_addr;
+  // verilator lint_on UNUSEDSIGNAL
   input wire [AST_PADDR_W-1:WORD_LSB] bus_addr_next;
   input wire [AST_REG_W-1:0] bus_wdata;
   input wire [AST_STRB_W-1:0] bus_strb;
@@ -129,6 +140,13 @@ module ast_apb_regs #(
   output wire [1:0] cmd_mode;
   output wire cmd_transparent;
   output wire [AST_ERR_W-1:0] cmd_start_err;
+  output wire start_access;
+  output wire start_kept;
+  output wire abort_access;
+  output wire abort_kept;
+  output wire continue_access;
+  output wire [AST_ERR_W-1:0] start_err_access;
+  output wire [AST_ERR_W-1:0] start_err_kept;
 
   // configuration
   output wire [FILE_W-1:0] cfg_order;
@@ -248,6 +266,8 @@ module ast_apb_regs #(
   reg sel_tr_window;
   reg sel_tr_status;
   reg sel_io_count;
+  reg [AST_MAX_PORTS-1:0] count_word;
+  reg [AST_DATA_W-1:0] io_word;
   reg [AST_ORDER_DEPTH-1:0] write_entry;
   reg [AST_ORDER_DEPTH*AST_STRB_W-1:0] write_entry_bytes;
 
@@ -316,6 +336,14 @@ module ast_apb_regs #(
     sel_tr_status <= is_word(bus_addr_next, AST_REG_TR_STATUS);
     sel_io_count <= (bus_addr_next >= IO_COUNT_WORD0) && (io_word_next < IO_COUNT_WORDS);
 
+    // word within the counter arrays, one-hot for the read data
+    for (sel_index = 0; sel_index < AST_MAX_PORTS; sel_index = sel_index + 1) begin
+      count_word[sel_index] <= (bus_addr_next[WORD_LSB+:AST_PORT_W] == sel_index[AST_PORT_W-1:0]);
+    end
+    for (sel_index = 0; sel_index < AST_DATA_W; sel_index = sel_index + 1) begin
+      io_word[sel_index] <= (bus_addr_next[WORD_LSB+:IO_INDEX_W] == sel_index[IO_INDEX_W-1:0]);
+    end
+
     // per-entry byte writes of the order file
     for (sel_index = 0; sel_index < AST_ORDER_DEPTH; sel_index = sel_index + 1) begin
       write_entry[sel_index] <= bus_write_next && next_entry[sel_index];
@@ -350,7 +378,9 @@ module ast_apb_regs #(
   wire config_blocked = st_busy | start_pending;
   wire config_refused = sel_config & config_blocked;
 
-  assign bus_err = bus_valid & (~sel_mapped | (bus_write & (sel_read_only | config_refused)));
+  // bus_err is the response the access would get and is not gated by
+  // bus_valid. The completer and the TDR side sample it in an access only.
+  assign bus_err = ~sel_mapped | (bus_write & (sel_read_only | config_refused));
 
   // ==========================================================================
   // Configuration registers and program check
@@ -450,6 +480,13 @@ module ast_apb_regs #(
       .cmd_mode         (cmd_mode),
       .cmd_transparent  (cmd_transparent),
       .cmd_start_err    (cmd_start_err),
+      .start_access     (start_access),
+      .start_kept       (start_kept),
+      .abort_access     (abort_access),
+      .abort_kept       (abort_kept),
+      .continue_access  (continue_access),
+      .start_err_access (start_err_access),
+      .start_err_kept   (start_err_kept),
       .start_pending    (start_pending),
       .mode_q           (mode_q),
       .transp_q         (transp_q),
@@ -467,9 +504,9 @@ module ast_apb_regs #(
       .NUM_PORTS(NUM_PORTS),
       .CLUSTER  (CLUSTER)
   ) u_readout (
-      .bus_valid       (bus_valid),
       .bus_write       (bus_write),
-      .bus_addr        (bus_addr),
+      .count_word      (count_word),
+      .io_word         (io_word),
       .bus_rdata       (bus_rdata),
       .sel_id          (sel_id),
       .sel_ctrl        (sel_ctrl),

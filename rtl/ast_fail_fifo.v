@@ -22,6 +22,7 @@ module ast_fail_fifo (
     resume_op,
     pop,
     stop_hit,
+    stop_run,
     stop_fs,
     overflow,
     fifo_count,
@@ -81,6 +82,7 @@ module ast_fail_fifo (
   input wire pop;
 
   output wire stop_hit;
+  output wire stop_run;
   output reg stop_fs;
   output reg overflow;
   output reg [AST_FIFO_CNT_W-1:0] fifo_count;
@@ -96,7 +98,7 @@ module ast_fail_fifo (
   output wire [AST_OPNUM_W-1:0] head_num;
 
   output reg [AST_POS_W-1:0] skip_pos;
-  output reg [AST_POS_W-1:0] resume_pos;
+  output wire [AST_POS_W-1:0] resume_pos;
   output reg resume_valid;
   output reg [AST_MAX_PORTS-1:0] stored_ports_fs;
 
@@ -187,7 +189,28 @@ module ast_fail_fifo (
     end
   end
 
-  wire drop_any = |dropped;
+  // drop_any feeds the RERUN stop and so the run control in the same cycle,
+  // so it is not taken from the ranks. The ports that are eligible are sorted
+  // into a count in unary, and a record is dropped when the FIFO is blocked
+  // or holds fewer free slots than that count. room is monotone, so the last
+  // eligible port is the first to find no slot.
+  reg [AST_MAX_PORTS-1:0] eligible_count;
+  integer round;
+  integer pair;
+
+  always @(*) begin
+    eligible_count = eligible;
+    for (round = 0; round < AST_MAX_PORTS; round = round + 1) begin
+      for (pair = round % 2; pair < AST_MAX_PORTS - 1; pair = pair + 2) begin
+        {eligible_count[pair], eligible_count[pair+1]} = {
+          eligible_count[pair] | eligible_count[pair+1],
+          eligible_count[pair] & eligible_count[pair+1]
+        };
+      end
+    end
+  end
+
+  wire drop_any = (eligible_count[0] & block_q) | (|(eligible_count & ~room));
 
   reg [AST_PORT_W-1:0] drop_port;
 
@@ -210,12 +233,10 @@ module ast_fail_fifo (
   // ==========================================================================
   // Write ports
   // ==========================================================================
-  reg [AST_MAX_PORTS*SLOT_W-1:0] wr_slot;
-  reg [ AST_MAX_PORTS*REC_W-1:0] wr_data;
+  reg [AST_MAX_PORTS*REC_W-1:0] wr_data;
 
   always @(*) begin
     for (port = 0; port < AST_MAX_PORTS; port = port + 1) begin
-      wr_slot[port*SLOT_W+:SLOT_W] = wr_ptr + {1'b0, rank[port*RANK_W+:RANK_W]};
       wr_data[port*REC_W+:REC_W] = {
         port[AST_PORT_W-1:0],
         tag_addr_ks,
@@ -234,12 +255,14 @@ module ast_fail_fifo (
   ast_fifo_store #(
       .DEPTH   (AST_FIFO_DEPTH),
       .SLOT_W  (SLOT_W),
+      .RANK_W  (RANK_W),
       .REC_W   (REC_W),
       .WR_PORTS(AST_MAX_PORTS)
   ) u_store (
       .clk    (clk),
       .wr_en  (stored),
-      .wr_slot(wr_slot),
+      .wr_base(wr_ptr),
+      .wr_rank(rank),
       .wr_data(wr_data),
       .rd_slot(rd_ptr + 1'b1),
       .rd_data(next_head_rec)
@@ -279,18 +302,20 @@ module ast_fail_fifo (
     end
   end
 
-  wire head_empty_next = kept_count == {AST_FIFO_CNT_W{1'b0}};
+  // The head changes when the FIFO is empty or on a pop. The new head comes
+  // from the store when two or more records are held and from this edge's
+  // records otherwise, so the late pop only enables the load.
+  wire count_zero = fifo_count == {AST_FIFO_CNT_W{1'b0}};
+  wire count_one = fifo_count == {{(AST_FIFO_CNT_W - 1) {1'b0}}, 1'b1};
+  wire head_from_store = ~count_zero & ~count_one;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_valid <= 1'b0;
       head_q     <= {REC_W{1'b0}};
-    end else if (head_empty_next) begin
-      head_valid <= |stored;
-      head_q     <= first_rec;
-    end else if (pop_now) begin
-      head_valid <= 1'b1;
-      head_q     <= next_head_rec;
+    end else if (count_zero || pop) begin
+      head_valid <= head_from_store | (|stored);
+      head_q     <= head_from_store ? next_head_rec : first_rec;
     end
   end
 
@@ -306,12 +331,25 @@ module ast_fail_fifo (
   // ==========================================================================
   // SKIP and RESUME
   // ==========================================================================
-  // A dropped record outranks resume_set at the same edge, because it is the
-  // earlier position.
+  // RESUME reads 0 while resume_valid is low, so the position flops load the
+  // candidate in every cycle until RESUME is set and are masked by
+  // resume_valid. Only resume_valid then meets the late start and stop
+  // decisions. A dropped record outranks resume_set at the same edge, because
+  // it is the earlier position.
+  wire [AST_POS_W-1:0] resume_candidate =
+      drop_any ? {tag_num_ks, drop_port} : {resume_op, {AST_PORT_W{1'b0}}};
+  reg [AST_POS_W-1:0] resume_held;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) resume_held <= {AST_POS_W{1'b0}};
+    else if (!resume_valid) resume_held <= resume_candidate;
+  end
+
+  assign resume_pos = {AST_POS_W{resume_valid}} & resume_held;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       skip_pos     <= {AST_POS_W{1'b0}};
-      resume_pos   <= {AST_POS_W{1'b0}};
       resume_valid <= 1'b0;
     end else begin
       if (run_start) begin
@@ -320,16 +358,8 @@ module ast_fail_fifo (
         skip_pos <= pass_rerun ? resume_pos : {AST_POS_W{1'b0}};
       end
 
-      if (run_start || pass_start) begin
-        resume_pos   <= {AST_POS_W{1'b0}};
-        resume_valid <= 1'b0;
-      end else if (!resume_valid && drop_any) begin
-        resume_pos   <= {tag_num_ks, drop_port};
-        resume_valid <= 1'b1;
-      end else if (!resume_valid && resume_set) begin
-        resume_pos   <= {resume_op, {AST_PORT_W{1'b0}}};
-        resume_valid <= 1'b1;
-      end
+      if (run_start || pass_start) resume_valid <= 1'b0;
+      else if (drop_any || resume_set) resume_valid <= 1'b1;
     end
   end
 
@@ -349,9 +379,13 @@ module ast_fail_fifo (
     endcase
   end
 
-  // The sequencer takes stop_hit at the release edge of a pass, because the
+  // The sequencer takes the stop at the release edge of a pass, because the
   // records of the last op log at that edge and stop_fs would come too late.
-  assign stop_hit = stop_now & ~stop_done_q & ~pass_start & ~run_start;
+  // It reads stop_run, which leaves out the start terms. A start never meets
+  // a running pass, and the late command path then does not loop back
+  // through this FIFO into the run control.
+  assign stop_run = stop_now & ~stop_done_q;
+  assign stop_hit = stop_run & ~pass_start & ~run_start;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -224,12 +224,23 @@ module ast_mbist #(
   );
 
   // commands and configuration
+  wire [1:0] cmd_mode;
+  wire cmd_transparent;
+  wire start_access;
+  wire start_kept;
+  wire abort_access;
+  wire abort_kept;
+  wire continue_access;
+  wire [AST_ERR_W-1:0] start_err_access;
+  wire [AST_ERR_W-1:0] start_err_kept;
+  // The sequencer takes each command with and without the bus access and
+  // selects with bus_valid itself.
+  // verilator lint_off UNUSEDSIGNAL
   wire cmd_start;
   wire cmd_abort;
   wire cmd_continue;
-  wire [1:0] cmd_mode;
-  wire cmd_transparent;
   wire [AST_ERR_W-1:0] cmd_start_err;
+  // verilator lint_on UNUSEDSIGNAL
   wire [FILE_W-1:0] cfg_order;
   wire [2:0] cfg_loop0_first;
   wire [3:0] cfg_loop0_count;
@@ -323,6 +334,13 @@ module ast_mbist #(
       .cmd_mode         (cmd_mode),
       .cmd_transparent  (cmd_transparent),
       .cmd_start_err    (cmd_start_err),
+      .start_access     (start_access),
+      .start_kept       (start_kept),
+      .abort_access     (abort_access),
+      .abort_kept       (abort_kept),
+      .continue_access  (continue_access),
+      .start_err_access (start_err_access),
+      .start_err_kept   (start_err_kept),
       .cfg_order        (cfg_order),
       .cfg_loop0_first  (cfg_loop0_first),
       .cfg_loop0_count  (cfg_loop0_count),
@@ -419,8 +437,12 @@ module ast_mbist #(
   // pass control
   wire [AST_LAT_W-1:0] grp_lat;
   wire fail_any_ks;
-  wire stop_hit;
+  wire stop_run;
   wire stop_fs;
+  // the sequencer takes the stop without the start terms
+  // verilator lint_off UNUSEDSIGNAL
+  wire stop_hit;
+  // verilator lint_on UNUSEDSIGNAL
   wire [1:0] run_mode;
   wire run_start;
   wire pass_start;
@@ -446,12 +468,17 @@ module ast_mbist #(
       .cfg_pause1       (cfg_pause1),
       .cfg_port_en      (cfg_port_en),
       .cfg_grant_timeout(cfg_grant_timeout),
-      .cmd_start        (cmd_start),
-      .cmd_abort        (cmd_abort),
-      .cmd_continue     (cmd_continue),
+      .cmd_start        (start_kept),
+      .cmd_abort        (abort_kept),
+      .cmd_continue     (1'b0),
       .cmd_mode         (cmd_mode),
       .cmd_transparent  (cmd_transparent),
-      .cmd_start_err    (cmd_start_err),
+      .cmd_start_err    (start_err_kept),
+      .bus_valid        (bus_valid),
+      .access_start     (start_access),
+      .access_abort     (abort_access),
+      .access_continue  (continue_access),
+      .access_start_err (start_err_access),
       .cfg_tr_port      (cfg_tr_port),
       .tr_go            (tr_go),
       .tr_end           (tr_end),
@@ -485,7 +512,7 @@ module ast_mbist #(
       .op_num_is        (op_num_is),
       .grp_lat          (grp_lat),
       .fail_any_ks      (fail_any_ks),
-      .stop_hit         (stop_hit),
+      .stop_hit         (stop_run),
       .stop_fs          (stop_fs),
       .fifo_count       (fifo_count),
       .run_mode         (run_mode),
@@ -674,8 +701,19 @@ module ast_mbist #(
   wire [AST_OPNUM_W-1:0] tr_num_ks;
   wire [AST_MAX_PORTS-1:0] tr_port_bit = {{(AST_MAX_PORTS - 1) {1'b0}}, 1'b1} << cfg_tr_port;
 
-  wire [AST_MAX_PORTS-1:0] fifo_ports_ks =
-      run_transparent ? (tr_fail_ks ? tr_port_bit : {AST_MAX_PORTS{1'b0}}) : fail_ports_ks;
+  // TR_CTRL cannot be written while busy, so the port decode is taken from a
+  // flop. It is current from the edge after a write, before any start.
+  reg [AST_MAX_PORTS-1:0] tr_port_q;
+
+  always @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) tr_port_q <= {AST_MAX_PORTS{1'b0}};
+    else tr_port_q <= tr_port_bit;
+  end
+
+  // The compare finds no fail in a transparent run, which issues no march op,
+  // and the engine none outside one, so the two fail sources are ORed and
+  // run_transparent stays off the path to the FIFO slot enables.
+  wire [AST_MAX_PORTS-1:0] fifo_ports_ks = fail_ports_ks | ({AST_MAX_PORTS{tr_fail_ks}} & tr_port_q);
   wire [ALL_DATA_W-1:0] fifo_bits_ks = run_transparent ? {AST_MAX_PORTS{tr_bits_ks}} : fail_bits_ks;
   wire [AST_ADDR_W-1:0] fifo_addr_ks = run_transparent ? cfg_tr_base : tag_addr_ks;
   wire [AST_ENTRY_W-1:0] fifo_entry_ks = run_transparent ? tr_entry_ks : tag_entry_ks;
@@ -709,6 +747,7 @@ module ast_mbist #(
       .resume_op      (resume_op),
       .pop            (pop),
       .stop_hit       (stop_hit),
+      .stop_run       (stop_run),
       .stop_fs        (stop_fs),
       .overflow       (overflow),
       .fifo_count     (fifo_count),

@@ -29,6 +29,13 @@ module ast_reg_command #(
     cmd_mode,
     cmd_transparent,
     cmd_start_err,
+    start_access,
+    start_kept,
+    abort_access,
+    abort_kept,
+    continue_access,
+    start_err_access,
+    start_err_kept,
     start_pending,
     mode_q,
     transp_q,
@@ -92,6 +99,15 @@ module ast_reg_command #(
   output wire [1:0] cmd_mode;
   output wire cmd_transparent;
   output reg [AST_ERR_W-1:0] cmd_start_err;
+  // the commands split by whether the bus access takes place, for bus_valid to
+  // select last in the sequencer
+  output wire start_access;
+  output wire start_kept;
+  output wire abort_access;
+  output wire abort_kept;
+  output wire continue_access;
+  output wire [AST_ERR_W-1:0] start_err_access;
+  output wire [AST_ERR_W-1:0] start_err_kept;
   output wire start_pending;
   output reg [1:0] mode_q;
   output reg transp_q;
@@ -164,7 +180,6 @@ module ast_reg_command #(
   wire abort_written = ctrl_write & lane0_data[CTRL_ABORT_BIT];
   wire write_start = ctrl_write & lane0_data[CTRL_START_BIT];
   wire write_abort = abort_written | abort_held_q;
-  wire write_continue = ctrl_write & lane0_data[CTRL_CONTINUE_BIT];
   wire por_rise = por_start & ~por_sample_q;
 
   // Of the command bits written together, ABORT alone acts when busy and
@@ -195,10 +210,20 @@ module ast_reg_command #(
     end
   end
 
+  // ABORT and CONTINUE as they are with and without the access
+  wire abort_field = ctrl_write_field & lane0_data[CTRL_ABORT_BIT];
+  wire continue_field = ctrl_write_field & lane0_data[CTRL_CONTINUE_BIT];
+
+  assign abort_access = (abort_field | abort_held_q) & st_busy;
+  assign abort_kept = abort_held_q & st_busy;
+  assign continue_access = continue_field & st_busy & ~(abort_field | abort_held_q);
+  assign start_access = start_with_access;
+  assign start_kept = start_without_access;
+
   assign start_pending = pending_q;
-  assign cmd_start = bus_valid ? start_with_access : start_without_access;
-  assign cmd_abort = write_abort & st_busy;
-  assign cmd_continue = write_continue & st_busy & ~write_abort;
+  assign cmd_start = bus_valid ? start_access : start_kept;
+  assign cmd_abort = bus_valid ? abort_access : abort_kept;
+  assign cmd_continue = bus_valid & continue_access;
   assign cmd_mode = mode_next;
   assign cmd_transparent = transp_next;
 
@@ -233,8 +258,11 @@ module ast_reg_command #(
   // bus_valid selects last, between codes that come from flops alone
   wire [AST_ERR_W-1:0] start_code_access = ctrl_fields_field ? start_code_written : start_code_kept;
 
+  assign start_err_access = start_code_access;
+  assign start_err_kept   = start_code_kept;
+
   always @(*) begin
-    cmd_start_err = bus_valid ? start_code_access : start_code_kept;
+    cmd_start_err = bus_valid ? start_err_access : start_err_kept;
   end
 
   // ==========================================================================

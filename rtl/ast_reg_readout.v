@@ -6,9 +6,9 @@ module ast_reg_readout #(
     parameter integer NUM_PORTS = 1,
     parameter integer CLUSTER   = 0
 ) (
-    bus_valid,
     bus_write,
-    bus_addr,
+    count_word,
+    io_word,
     bus_rdata,
     sel_id,
     sel_ctrl,
@@ -77,7 +77,6 @@ module ast_reg_readout #(
   // ==========================================================================
   // Register layout
   // ==========================================================================
-  localparam integer WORD_LSB = 2;
   localparam integer CTRL_TRANSP_BIT = 6;
 
   // position and FIFO head fields
@@ -96,7 +95,6 @@ module ast_reg_readout #(
   localparam integer TOTAL_W = 32;
   localparam integer IO_W = 16;
   localparam integer TR_WINDOW_W = 16;
-  localparam integer IO_INDEX_W = 7;
 
   // ports that exist in this cluster
   localparam [AST_MAX_PORTS-1:0] EXIST_PORTS = (1 << NUM_PORTS) - 1;
@@ -108,12 +106,10 @@ module ast_reg_readout #(
   // Ports
   // ==========================================================================
   // register bus
-  input wire bus_valid;
   input wire bus_write;
-  // only the word index within a counter array is read here
-  // verilator lint_off UNUSEDSIGNAL
-  input wire [AST_PADDR_W-1:WORD_LSB] bus_addr;
-  // verilator lint_on UNUSEDSIGNAL
+  // word within the counter arrays, one-hot
+  input wire [AST_MAX_PORTS-1:0] count_word;
+  input wire [AST_DATA_W-1:0] io_word;
   output reg [AST_REG_W-1:0] bus_rdata;
 
   // selects
@@ -229,67 +225,112 @@ module ast_reg_readout #(
     end
   endfunction
 
-  wire [AST_PORT_W-1:0] count_index = bus_addr[WORD_LSB+:AST_PORT_W];
+  // The counter words are picked by one-hot flops decoded with the address,
+  // so no address bit fans out into a wide multiplexer before prdata.
+  reg [TOTAL_W-1:0] fail_total_word;
+  reg [TOTAL_W-1:0] fail_rows_word;
+  reg [IO_W-1:0] io_count_word;
+  integer index;
 
-  // IO_COUNT0 is word 128, so the counter index is the low word address bits
-  wire [IO_INDEX_W-1:0] io_index = bus_addr[WORD_LSB+:IO_INDEX_W];
-
-  // padded to every 7-bit index, so no read passes the end of the counters
-  localparam integer IO_PAD_W = ((1 << IO_INDEX_W) - AST_DATA_W) * IO_W;
-  wire [(1<<IO_INDEX_W)*IO_W-1:0] io_count_padded = {{IO_PAD_W{1'b0}}, io_count};
+  always @(*) begin
+    fail_total_word = {TOTAL_W{1'b0}};
+    fail_rows_word  = {TOTAL_W{1'b0}};
+    io_count_word   = {IO_W{1'b0}};
+    for (index = 0; index < AST_MAX_PORTS; index = index + 1) begin
+      fail_total_word = fail_total_word |
+          ({TOTAL_W{count_word[index]}} & fail_total[index*TOTAL_W+:TOTAL_W]);
+      fail_rows_word = fail_rows_word |
+          ({TOTAL_W{count_word[index]}} & fail_rows[index*TOTAL_W+:TOTAL_W]);
+    end
+    for (index = 0; index < AST_DATA_W; index = index + 1) begin
+      io_count_word = io_count_word | ({IO_W{io_word[index]}} & io_count[index*IO_W+:IO_W]);
+    end
+  end
 
   // ==========================================================================
   // Read multiplexer
   // ==========================================================================
-  reg [AST_REG_W-1:0] head_value;
-  reg [AST_REG_W-1:0] read_value;
+  // The selects are decoded from one address, so at most one is set and the
+  // read data is an OR of masked values. Every register is then a few gates
+  // from prdata, which has a short output budget.
+  wire [AST_REG_W-1:0] ctrl_value = {
+    {(AST_REG_W - CTRL_TRANSP_BIT - 1) {1'b0}}, transp_q, mode_q, 4'b0000
+  };
+  wire [AST_REG_W-1:0] skip_hi_value = position_high(
+      skip_pos[AST_POS_W-1-:NUM_HIGH_W], skip_pos[AST_PORT_W-1:0], 1'b0
+  );
+  wire [AST_REG_W-1:0] resume_hi_value = position_high(
+      resume_pos[AST_POS_W-1-:NUM_HIGH_W], resume_pos[AST_PORT_W-1:0], resume_valid
+  );
 
-  always @(*) begin
-    head_value = {AST_REG_W{1'b0}};
-    if (sel_fail_info) head_value = fail_info_value;
-    if (sel_fail_addr) head_value = {{(AST_REG_W - AST_ADDR_W) {1'b0}}, head_addr};
-    if (sel_fail_bits0) head_value = head_bits[0+:AST_REG_W];
-    if (sel_fail_bits1) head_value = head_bits[AST_REG_W+:AST_REG_W];
-    if (sel_fail_bits2)
-      head_value = {{(AST_REG_W - MASK_HIGH_W) {1'b0}}, head_bits[AST_DATA_W-1:2*AST_REG_W]};
-    if (sel_fail_pos_lo) head_value = head_num[0+:AST_REG_W];
-    if (sel_fail_pos_hi)
-      head_value = {{(AST_REG_W - NUM_HIGH_W) {1'b0}}, head_num[AST_OPNUM_W-1:AST_REG_W]};
-    if (!head_valid) head_value = {AST_REG_W{1'b0}};
-  end
+  // fields and padded values
+  wire [AST_REG_W-1:0] fail_bits0_value = head_bits[0+:AST_REG_W];
+  wire [AST_REG_W-1:0] fail_bits1_value = head_bits[AST_REG_W+:AST_REG_W];
+  wire [AST_REG_W-1:0] fail_pos_lo_value = head_num[0+:AST_REG_W];
+  wire [AST_REG_W-1:0] skip_lo_value = skip_pos[POS_NUM_LSB+:AST_REG_W];
+  wire [AST_REG_W-1:0] resume_lo_value = resume_pos[POS_NUM_LSB+:AST_REG_W];
+  wire [AST_REG_W-1:0] fail_addr_value = {{(AST_REG_W - AST_ADDR_W) {1'b0}}, head_addr};
+  wire [AST_REG_W-1:0] fail_bits2_value = {
+    {(AST_REG_W - MASK_HIGH_W) {1'b0}}, head_bits[AST_DATA_W-1:2*AST_REG_W]
+  };
+  wire [AST_REG_W-1:0] fail_pos_hi_value = {
+    {(AST_REG_W - NUM_HIGH_W) {1'b0}}, head_num[AST_OPNUM_W-1:AST_REG_W]
+  };
+  wire [AST_REG_W-1:0] untested_value = {{PORTS_PAD_W{1'b0}}, st_untested & EXIST_PORTS};
+  wire [AST_REG_W-1:0] blocked_value = {{PORTS_PAD_W{1'b0}}, blocked_q};
+  wire [AST_REG_W-1:0] fail_total_value = fail_total_word;
+  wire [AST_REG_W-1:0] fail_rows_value = fail_rows_word;
+  wire [AST_REG_W-1:0] misr2_value = {
+    {(AST_REG_W - MASK_HIGH_W) {1'b0}}, misr_state[AST_DATA_W-1:2*AST_REG_W]
+  };
+  wire [AST_REG_W-1:0] tr_window_value = {{(AST_REG_W - TR_WINDOW_W) {1'b0}}, tr_window};
+  wire [AST_REG_W-1:0] tr_status_value = {{(AST_REG_W - 2) {1'b0}}, st_tr_abort_held, tr_mismatch};
+  wire [AST_REG_W-1:0] io_count_value = {{(AST_REG_W - IO_W) {1'b0}}, io_count_word};
+
+  // FIFO head
+  wire [AST_REG_W-1:0] fail_info_read = {AST_REG_W{sel_fail_info}} & fail_info_value;
+  wire [AST_REG_W-1:0] fail_addr_read = {AST_REG_W{sel_fail_addr}} & fail_addr_value;
+  wire [AST_REG_W-1:0] fail_bits0_read = {AST_REG_W{sel_fail_bits0}} & fail_bits0_value;
+  wire [AST_REG_W-1:0] fail_bits1_read = {AST_REG_W{sel_fail_bits1}} & fail_bits1_value;
+  wire [AST_REG_W-1:0] fail_bits2_read = {AST_REG_W{sel_fail_bits2}} & fail_bits2_value;
+  wire [AST_REG_W-1:0] fail_pos_lo_read = {AST_REG_W{sel_fail_pos_lo}} & fail_pos_lo_value;
+  wire [AST_REG_W-1:0] fail_pos_hi_read = {AST_REG_W{sel_fail_pos_hi}} & fail_pos_hi_value;
+
+  // FIFO head fields read 0 while the FIFO is empty
+  wire [AST_REG_W-1:0] head_read = {AST_REG_W{head_valid}} & (
+      fail_info_read | fail_addr_read | fail_bits0_read | fail_bits1_read |
+      fail_bits2_read | fail_pos_lo_read | fail_pos_hi_read);
+
+  // other registers
+  wire [AST_REG_W-1:0] id_read = {AST_REG_W{sel_id}} & ID_VALUE;
+  wire [AST_REG_W-1:0] ctrl_read = {AST_REG_W{sel_ctrl}} & ctrl_value;
+  wire [AST_REG_W-1:0] status_read = {AST_REG_W{sel_status}} & status_value;
+  wire [AST_REG_W-1:0] untested_read = {AST_REG_W{sel_untested}} & untested_value;
+  wire [AST_REG_W-1:0] blocked_read = {AST_REG_W{sel_blocked}} & blocked_value;
+  wire [AST_REG_W-1:0] skip_lo_read = {AST_REG_W{sel_skip_lo}} & skip_lo_value;
+  wire [AST_REG_W-1:0] skip_hi_read = {AST_REG_W{sel_skip_hi}} & skip_hi_value;
+  wire [AST_REG_W-1:0] resume_lo_read = {AST_REG_W{sel_resume_lo}} & resume_lo_value;
+  wire [AST_REG_W-1:0] resume_hi_read = {AST_REG_W{sel_resume_hi}} & resume_hi_value;
+  wire [AST_REG_W-1:0] fail_total_read = {AST_REG_W{sel_fail_total}} & fail_total_value;
+  wire [AST_REG_W-1:0] fail_rows_read = {AST_REG_W{sel_fail_rows}} & fail_rows_value;
+  wire [AST_REG_W-1:0] misr0_read = {AST_REG_W{sel_misr0}} & misr_state[0+:AST_REG_W];
+  wire [AST_REG_W-1:0] misr1_read = {AST_REG_W{sel_misr1}} & misr_state[AST_REG_W+:AST_REG_W];
+  wire [AST_REG_W-1:0] misr2_read = {AST_REG_W{sel_misr2}} & misr2_value;
+  wire [AST_REG_W-1:0] tr_window_read = {AST_REG_W{sel_tr_window}} & tr_window_value;
+  wire [AST_REG_W-1:0] tr_status_read = {AST_REG_W{sel_tr_status}} & tr_status_value;
+  wire [AST_REG_W-1:0] io_count_read = {AST_REG_W{sel_io_count}} & io_count_value;
 
   // The configuration registers come in as one value that is 0 unless one of
   // them is selected.
-  always @(*) begin
-    read_value = head_value | config_rdata;
-    if (sel_id) read_value = ID_VALUE;
-    if (sel_ctrl)
-      read_value = {{(AST_REG_W - CTRL_TRANSP_BIT - 1) {1'b0}}, transp_q, mode_q, 4'b0000};
-    if (sel_status) read_value = status_value;
-    if (sel_untested) read_value = {{PORTS_PAD_W{1'b0}}, st_untested & EXIST_PORTS};
-    if (sel_blocked) read_value = {{PORTS_PAD_W{1'b0}}, blocked_q};
-    if (sel_skip_lo) read_value = skip_pos[POS_NUM_LSB+:AST_REG_W];
-    if (sel_skip_hi)
-      read_value = position_high(skip_pos[AST_POS_W-1-:NUM_HIGH_W], skip_pos[AST_PORT_W-1:0], 1'b0);
-    if (sel_resume_lo) read_value = resume_pos[POS_NUM_LSB+:AST_REG_W];
-    if (sel_resume_hi)
-      read_value = position_high(
-        resume_pos[AST_POS_W-1-:NUM_HIGH_W], resume_pos[AST_PORT_W-1:0], resume_valid
-      );
-    if (sel_fail_total) read_value = fail_total[count_index*TOTAL_W+:TOTAL_W];
-    if (sel_fail_rows) read_value = fail_rows[count_index*TOTAL_W+:TOTAL_W];
-    if (sel_misr0) read_value = misr_state[0+:AST_REG_W];
-    if (sel_misr1) read_value = misr_state[AST_REG_W+:AST_REG_W];
-    if (sel_misr2)
-      read_value = {{(AST_REG_W - MASK_HIGH_W) {1'b0}}, misr_state[AST_DATA_W-1:2*AST_REG_W]};
-    if (sel_tr_window) read_value = {{(AST_REG_W - TR_WINDOW_W) {1'b0}}, tr_window};
-    if (sel_tr_status) read_value = {{(AST_REG_W - 2) {1'b0}}, st_tr_abort_held, tr_mismatch};
-    if (sel_io_count)
-      read_value = {{(AST_REG_W - IO_W) {1'b0}}, io_count_padded[io_index*IO_W+:IO_W]};
-  end
+  wire [AST_REG_W-1:0] read_value =
+      config_rdata | head_read | id_read | ctrl_read | status_read | untested_read |
+      blocked_read | skip_lo_read | skip_hi_read | resume_lo_read | resume_hi_read |
+      fail_total_read | fail_rows_read | misr0_read | misr1_read | misr2_read |
+      tr_window_read | tr_status_read | io_count_read;
 
+  // The read data is not gated by bus_valid, so no late pin reaches it
   always @(*) begin
-    bus_rdata = (bus_valid & ~bus_write) ? read_value : {AST_REG_W{1'b0}};
+    bus_rdata = bus_write ? {AST_REG_W{1'b0}} : read_value;
   end
 
 endmodule

@@ -21,13 +21,20 @@ module ast_sequencer #(
     input  wire [ 31:0] cfg_pause1,
     input  wire [  7:0] cfg_port_en,
     input  wire [ 31:0] cfg_grant_timeout,
-    // commands
+    // commands, START, ABORT and CONTINUE and the start code split into
+    // cmd_* without and access_* with the register access of this cycle,
+    // which bus_valid selects
     input  wire         cmd_start,
     input  wire         cmd_abort,
     input  wire         cmd_continue,
     input  wire [  1:0] cmd_mode,
     input  wire         cmd_transparent,
     input  wire [  3:0] cmd_start_err,
+    input  wire         bus_valid,
+    input  wire         access_start,
+    input  wire         access_abort,
+    input  wire         access_continue,
+    input  wire [  3:0] access_start_err,
     // transparent engine
     input  wire [  2:0] cfg_tr_port,
     output wire         tr_go,
@@ -267,18 +274,36 @@ module ast_sequencer #(
   // An ABORT after a transparent grant waits for the engine to end, because
   // stopping mid-march would leave inverted words in the slice.
   wire tr_holding = run_transparent && (state == ST_RUN);
-  wire [AST_ERR_W-1:0] start_code = cmd_start_err;
-  wire start_ok = cmd_start && idle && (start_code == AST_ERR_NONE);
-  wire start_refused = cmd_start && idle && (start_code != AST_ERR_NONE);
-  wire start_busy = cmd_start && !idle && !cmd_abort;
-  wire abort_now = cmd_abort && held && !tr_holding;
+  wire start_command = bus_valid ? access_start : cmd_start;
+  wire abort_command = bus_valid ? access_abort : cmd_abort;
+  wire continue_command = bus_valid ? access_continue : cmd_continue;
+  wire [AST_ERR_W-1:0] start_code = bus_valid ? access_start_err : cmd_start_err;
+  wire start_refused = start_command && idle && (start_code != AST_ERR_NONE);
+  wire start_busy = start_command && !idle && !abort_command;
 
-  wire grant = (state == ST_WAIT) && ((hold_ack & grp_ports) == grp_ports) && !abort_now;
+  // The run and pass starts reach hundreds of flops, so they are decided for
+  // both values of bus_valid from flops, and the late bus_valid only selects.
+  wire start_ok_access = access_start && idle && (access_start_err == AST_ERR_NONE);
+  wire start_ok_kept = cmd_start && idle && (cmd_start_err == AST_ERR_NONE);
+  wire start_ok = bus_valid ? start_ok_access : start_ok_kept;
+
+  wire abort_able = held && !tr_holding;
+  wire abort_now_access = access_abort && abort_able;
+  wire abort_now_kept = cmd_abort && abort_able;
+  wire abort_now = bus_valid ? abort_now_access : abort_now_kept;
+
+  wire grant_held = (state == ST_WAIT) && ((hold_ack & grp_ports) == grp_ports);
+  wire halt_stopped = (state == ST_HALT) && st_stopped;
+  wire rerun_ready = (state == ST_HALT) && st_wait_drain && (fifo_count == 5'd0);
+  wire rerun_access = ((halt_stopped && access_continue) || rerun_ready) && !abort_now_access;
+  wire rerun_kept = ((halt_stopped && cmd_continue) || rerun_ready) && !abort_now_kept;
+  wire pass_go_access = (grant_held && !abort_now_access) || rerun_access;
+  wire pass_go_kept = (grant_held && !abort_now_kept) || rerun_kept;
+  wire pass_go = bus_valid ? pass_go_access : pass_go_kept;
+
+  wire grant = bus_valid ? (grant_held && !abort_now_access) : (grant_held && !abort_now_kept);
   wire timeout = (state == ST_WAIT) && !grant && !abort_now &&
       (cfg_grant_timeout != 32'd0) && grant_count_one;
-  wire resume_continue = (state == ST_HALT) && st_stopped && cmd_continue && !abort_now;
-  wire resume_rerun = (state == ST_HALT) && st_wait_drain && (fifo_count == 5'd0) && !abort_now;
-  wire pass_go = grant || resume_continue || resume_rerun;
 
   // --------------------------------------------------------------------------
   // Pause lengths
@@ -335,7 +360,7 @@ module ast_sequencer #(
   assign ag_step = step_addr;
   assign run_start = start_ok;
   assign pass_start = pass_go;
-  assign pass_rerun = resume_continue || resume_rerun;
+  assign pass_rerun = bus_valid ? rerun_access : rerun_kept;
   assign resume_set = pass_stopped;
   assign resume_op = op_count;
   assign op_ports_is = grp_ports;
@@ -365,7 +390,6 @@ module ast_sequencer #(
   // Decisions as they are when no ABORT acts in this cycle. The run control
   // below takes them after ABORT, so the late command path meets only the
   // last selection.
-  wire grant_held = (state == ST_WAIT) && ((hold_ack & grp_ports) == grp_ports);
   wire timeout_held = (state == ST_WAIT) && !grant_held &&
       (cfg_grant_timeout != 32'd0) && grant_count_one;
   wire pass_end_held = running && issue_done && !halt_issue && (drain_count == 3'd0);
@@ -377,7 +401,7 @@ module ast_sequencer #(
       pass_complete_held ? (done_ports | grp_ports) : done_ports;
   wire [AST_MAX_PORTS-1:0] untested_next = run_ports & ~done_ports_next;
   wire resume_held = (state == ST_HALT) &&
-      ((st_stopped && cmd_continue) || (st_wait_drain && (fifo_count == 5'd0)));
+      ((st_stopped && continue_command) || (st_wait_drain && (fifo_count == 5'd0)));
 
   wire group_next_held = (pass_complete_held || timeout_held) && next_exists;
   wire pass_stopped_held = (halt_issue && (drain_count == 3'd0)) ||
@@ -462,8 +486,8 @@ module ast_sequencer #(
         state <= ST_IDLE;
         hold_req <= {AST_MAX_PORTS{1'b0}};
         st_done <= 1'b1;
-        st_aborted <= (state == ST_ABORT) || st_tr_abort_held || (tr_holding && cmd_abort);
-        st_pass     <= (state != ST_ABORT) && !st_tr_abort_held && !(tr_holding && cmd_abort) &&
+        st_aborted <= (state == ST_ABORT) || st_tr_abort_held || (tr_holding && abort_command);
+        st_pass     <= (state != ST_ABORT) && !st_tr_abort_held && !(tr_holding && abort_command) &&
             !fail_seen_next && (untested_next == 0);
       end else if (grant_held) begin
         state <= ST_RUN;
@@ -495,7 +519,7 @@ module ast_sequencer #(
       // the same as the run_end branch above, with ABORT taken last
       if (start_ok) st_untested <= {AST_MAX_PORTS{1'b0}};
       else if (run_end_held && !abort_now) st_untested <= untested_next;
-      if (tr_holding && cmd_abort) st_tr_abort_held <= 1'b1;
+      if (tr_holding && abort_command) st_tr_abort_held <= 1'b1;
     end
   end
 

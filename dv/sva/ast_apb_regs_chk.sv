@@ -21,7 +21,8 @@ module ast_apb_regs_chk (
     input logic        por_start,
     input logic        start_pending,
     input logic        cmd_start,
-    input logic        cmd_abort
+    input logic        cmd_abort,
+    input logic [24:0] read_selects
 );
 
   default clocking cb @(posedge clk);
@@ -29,6 +30,12 @@ module ast_apb_regs_chk (
 
   // The register selects are flops decoded from the next bus address, so in
   // every access cycle they must equal a decode of the bus address itself.
+  // The read data is an OR of the selected registers, so no two read
+  // selects may be set together.
+  a_read_selects_onehot :
+  assert property (disable iff (!rst_n) $onehot0(read_selects))
+  else $error("two register read selects at once");
+
   a_select_ctrl :
   assert property (disable iff (!rst_n) bus_valid |-> sel_ctrl == (bus_addr == 10'h001));
 
@@ -134,5 +141,13 @@ bind ast_apb_regs ast_apb_regs_chk u_ast_apb_regs_chk (
     .por_start    (por_start),
     .start_pending(start_pending),
     .cmd_start    (cmd_start),
-    .cmd_abort    (cmd_abort)
+    .cmd_abort    (cmd_abort),
+    .read_selects ({
+      sel_id, sel_ctrl, sel_status, sel_untested, sel_blocked,
+      sel_skip_lo, sel_skip_hi, sel_resume_lo, sel_resume_hi,
+      sel_fail_info, sel_fail_addr, sel_fail_bits0, sel_fail_bits1, sel_fail_bits2,
+      sel_fail_pos_lo, sel_fail_pos_hi, sel_fail_total, sel_fail_rows,
+      sel_misr0, sel_misr1, sel_misr2, sel_tr_window, sel_tr_status, sel_io_count,
+      sel_config
+    })
 );

@@ -13,6 +13,7 @@ module ast_fail_fifo_chk (
     resume_set,
     pop,
     stop_hit,
+    stop_run,
     stop_fs,
     overflow,
     fifo_count,
@@ -24,7 +25,8 @@ module ast_fail_fifo_chk (
     stored_ports_fs,
     eligible,
     stored,
-    block_q
+    block_q,
+    drop_any
 );
 
   `include "ast_defs.vh"
@@ -42,6 +44,7 @@ module ast_fail_fifo_chk (
   input logic resume_set;
   input logic pop;
   input logic stop_hit;
+  input logic stop_run;
   input logic stop_fs;
   input logic overflow;
   input logic [AST_FIFO_CNT_W-1:0] fifo_count;
@@ -54,6 +57,7 @@ module ast_fail_fifo_chk (
   input logic [AST_MAX_PORTS-1:0] eligible;
   input logic [AST_MAX_PORTS-1:0] stored;
   input logic block_q;
+  input logic drop_any;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -184,6 +188,14 @@ module ast_fail_fifo_chk (
   a_stop_hit_rule :
   assert property (stop_hit == (stop_rule && !rule_seen && !pass_start && !run_start));
 
+  // the unary count behind drop_any must agree with the slot ranks
+  a_drop_any_ranks :
+  assert property (drop_any == ((eligible & ~stored) != '0));
+
+  // the sequencer's copy differs only where a start acts
+  a_stop_run_rule :
+  assert property (stop_run == (stop_rule && !rule_seen));
+
   a_stop_fs_after_hit :
   assert property (##1 stop_fs == $past(stop_hit));
 
@@ -218,6 +230,7 @@ bind ast_fail_fifo ast_fail_fifo_chk u_fail_fifo_chk (
     .resume_set     (resume_set),
     .pop            (pop),
     .stop_hit       (stop_hit),
+    .stop_run       (stop_run),
     .stop_fs        (stop_fs),
     .overflow       (overflow),
     .fifo_count     (fifo_count),
@@ -229,5 +242,6 @@ bind ast_fail_fifo ast_fail_fifo_chk u_fail_fifo_chk (
     .stored_ports_fs(stored_ports_fs),
     .eligible       (eligible),
     .stored         (stored),
-    .block_q        (block_q)
+    .block_q        (block_q),
+    .drop_any       (drop_any)
 );

@@ -55,13 +55,22 @@ module ast_sequencer_chk (
     input logic         cur_valid,
     input logic         cur_addr_done,
     input logic         head_end,
-    input logic         head_pauses
+    input logic         head_pauses,
+    input logic         run_start,
+    input logic         pass_rerun,
+    input logic         start_command,
+    input logic         continue_command,
+    input logic [  3:0] start_code,
+    input logic         grant,
+    input logic [  4:0] fifo_count
 );
 
   `include "ast_defs.vh"
 
-  // sequencer state codes of ST_RUN and ST_ABORT
+  // sequencer state codes
+  localparam logic [2:0] STATE_WAIT = 3'd1;
   localparam logic [2:0] STATE_RUN = 3'd2;
+  localparam logic [2:0] STATE_HALT = 3'd3;
   localparam logic [2:0] STATE_ABORT = 3'd4;
 
   // --------------------------------------------------------------------------
@@ -262,6 +271,32 @@ module ast_sequencer_chk (
   a_stop_blocks_issue :
   assert property (stopping |-> !op_valid_is);
 
+  // The starts are built apart for each value of bus_valid, and must equal
+  // the decisions on the selected command.
+  logic resume_continue;
+  logic resume_rerun;
+  assign resume_continue = state == STATE_HALT && st_stopped && continue_command && !abort_now;
+  assign resume_rerun = state == STATE_HALT && st_wait_drain && fifo_count == 5'd0 && !abort_now;
+
+  a_run_start_split :
+  assert property (run_start == (start_command && !st_busy && start_code == 4'd0))
+  else $error("run start differs from the selected command");
+
+  a_pass_start_split :
+  assert property (pass_start == (grant || resume_continue || resume_rerun) &&
+                   pass_rerun == (resume_continue || resume_rerun))
+  else $error("pass start differs from the selected command");
+
+  a_grant_state :
+  assert property (grant |-> state == STATE_WAIT && !abort_now)
+  else $error("grant outside the wait for a grant");
+
+  // The run control reads the stop without the start terms, which holds
+  // because no start acts while a pass runs.
+  a_no_start_while_running :
+  assert property (running |-> !pass_start && st_busy)
+  else $error("a pass or run start while a pass runs");
+
   a_stop_edge :
   assert property (stop_fs && running && run_mode != 2'd0 |=> !op_valid_is);
 
@@ -334,4 +369,7 @@ module ast_sequencer_chk (
 
 endmodule
 
-bind ast_sequencer ast_sequencer_chk u_ast_sequencer_chk (.*);
+bind ast_sequencer ast_sequencer_chk u_ast_sequencer_chk (
+    .*,
+    .cmd_abort(abort_command)
+);

@@ -10,3 +10,4 @@ dv/sva/ast_fail_count_chk.sv
 dv/sva/ast_tr_order_chk.sv
 dv/sva/ast_transparent_chk.sv
 dv/sva/ast_tdr_chk.sv
+dv/sva/ast_mbist_chk.sv
