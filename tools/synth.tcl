@@ -5,6 +5,8 @@
 #   gatesyn tools/synth.tcl key value ..
 # with the keys top, cluster, filelist, includes, liberty, lef, sdc, threads
 # and out. includes is a list of folders searched ahead of the file list's.
+# The optional keys stages and reference, given by tools/signoff.mk, name the
+# stage folder and the reference file of the equivalence check.
 
 # ----------------------------------------------------------------------------
 # Arguments
@@ -100,12 +102,19 @@ read_sdc $opt(sdc)
 # ----------------------------------------------------------------------------
 # Synthesis
 # ----------------------------------------------------------------------------
-synthesize
+if {[info exists opt(stages)]} {
+  synthesize -stages $opt(stages)
+} else {
+  synthesize
+}
 
 # ----------------------------------------------------------------------------
 # Results
 # ----------------------------------------------------------------------------
 write_netlist $opt(out)/$opt(top).v
+if {[info exists opt(reference)]} {
+  write_reference -findings $opt(reference).findings $opt(reference)
+}
 report_results > $opt(out)/results.rpt
 report_worst_slack -max > $opt(out)/worst_slack.rpt
 report_tns > $opt(out)/tns.rpt

@@ -1,0 +1,189 @@
+# ============================================================================
+# signoff.mk : equivalence check and gate-level simulation
+# ============================================================================
+
+# ----------------------------------------------------------------------------
+# Equivalence checker
+# ----------------------------------------------------------------------------
+EQUIV          := eqcheck
+EQUIV_BUDGET_S := 1800
+EQUIV_THREADS  := 4
+EQUIV_DIR       = $(BUILD)/equiv
+
+# A run synthesizes its geometry again, with the stage folder that guides the
+# checker and the reference written from the same reading of the sources. The
+# netlist is byte for byte that of the synthesis target of the same geometry.
+EQUIV_RUNS             := cluster1 full layout
+EQUIV_DEFAULT_RUNS     := cluster1 full
+EQUIV_CLUSTER_cluster1 := 1
+EQUIV_INCLUDE_cluster1 :=
+EQUIV_CLUSTER_full     := 4
+EQUIV_INCLUDE_full     := syn/include
+EQUIV_CLUSTER_layout    = $(PNR_CLUSTER)
+EQUIV_INCLUDE_layout    = $(PNR_INCLUDE)
+
+# Netlist to prove in place of the run's own. equiv-routed proves the routed
+# netlist of the layout, and any other can be given as
+#   make equiv-layout EQUIV_NETLIST=<netlist of the reduced geometry>
+EQUIV_NETLIST ?=
+
+# Cells without function that the router may add. Only those found in the
+# netlist are ignored, so the pass line names exactly what was left out.
+EQUIV_PHYSICAL_CELLS := sg13g2_fill_1 sg13g2_fill_2 sg13g2_fill_4 sg13g2_fill_8 \
+                        sg13g2_decap_4 sg13g2_decap_8 sg13g2_antennanp
+
+.PHONY: equiv equiv-routed $(EQUIV_RUNS:%=equiv-%)
+
+# ----------------------------------------------------------------------------
+# One proof
+# ----------------------------------------------------------------------------
+# The checker refuses inputs in its working folder and paths through links,
+# so it runs in the real run folder with every input one folder below. Only
+# exit 0 passes. A difference, no answer within the budget, a refused input
+# or a time-out fails.
+$(EQUIV_RUNS:%=equiv-%): equiv-%: rtl-present
+	@test -n "$(PDK_ROOT)" || { echo "FAIL equivalence $*: PDK_ROOT is not set"; exit 1; }
+	@test -n "$(EQUIV_CLUSTER_$*)" || { echo "FAIL equivalence $*: no CLUSTER for this geometry"; exit 1; }
+	@test -f $(SYNTH_LIBERTY) || { echo "FAIL equivalence $*: missing $(SYNTH_LIBERTY)"; exit 1; }
+	@test -z "$(EQUIV_NETLIST)" || test -f "$(EQUIV_NETLIST)" || \
+	  { echo "FAIL equivalence $*: missing netlist $(EQUIV_NETLIST)"; exit 1; }
+	@rm -rf $(EQUIV_DIR)/$* && mkdir -p $(EQUIV_DIR)/$*/in
+	@dir=$(EQUIV_DIR)/$*; start=$$(date +%s); \
+	if ! $(SYNTH) $(SYNTH_SCRIPT) top $(RTL_TOP) cluster $(EQUIV_CLUSTER_$*) \
+	       filelist $(RTL_LIST) includes "$(EQUIV_INCLUDE_$*)" liberty $(SYNTH_LIBERTY) \
+	       lef $(SYNTH_LEF) sdc $(SYNTH_SDC) threads $(EQUIV_THREADS) out $$dir/in \
+	       stages $$dir/in/stages reference $$dir/in/ref.v > $$dir/synth.log 2>&1; then \
+	  echo "FAIL equivalence $*: synthesis error ($$dir/synth.log)"; grep -m 20 -E '^(ERROR|Error)' $$dir/synth.log; exit 1; \
+	fi; \
+	if grep -q 'SV-003/include' $$dir/synth.log; then \
+	  echo "FAIL equivalence $*: an include override was not taken ($$dir/synth.log)"; exit 1; \
+	fi; \
+	for file in ref.v ref.v.boxes ref.v.findings $(RTL_TOP).v stages/hints.lec; do \
+	  test -s $$dir/in/$$file || { echo "FAIL equivalence $*: synthesis wrote no $$file"; exit 1; }; \
+	done; \
+	if [ -n "$(EQUIV_NETLIST)" ]; then \
+	  cp $(EQUIV_NETLIST) $$dir/in/candidate.v; ignored=""; \
+	  for cell in $(EQUIV_PHYSICAL_CELLS); do \
+	    grep -q "^ *$$cell " $$dir/in/candidate.v && ignored="$$ignored $$cell"; \
+	  done; \
+	  echo "netlist $(EQUIV_NETLIST)" > $$dir/candidate.txt; \
+	else \
+	  cp $$dir/in/$(RTL_TOP).v $$dir/in/candidate.v; ignored=""; \
+	  echo "netlist synthesized in this run" > $$dir/candidate.txt; \
+	fi; \
+	{ \
+	  echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/candidate.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$(RTL_TOP)'"; \
+	  echo "verilog_design2_top: '$(RTL_TOP)'"; \
+	  echo "liberty_files: ['$(SYNTH_LIBERTY)']"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: free"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['clk', 'tck']"; \
+	  echo "control_rule: off"; \
+	  if [ -n "$$ignored" ]; then echo "ignored_cells: [$$(echo $$ignored | sed 's/ /, /g')]"; fi; \
+	  echo "hints: ['in/stages']"; \
+	  echo "threads: $(EQUIV_THREADS)"; \
+	  echo "budget_wall_s: $(EQUIV_BUDGET_S)"; \
+	  echo "report_json: 'report.json'"; \
+	  echo "log_file: 'eqcheck.log'"; \
+	} > $$dir/job.yaml; \
+	( cd $$dir && timeout $$(( $(EQUIV_BUDGET_S) + 300 )) $(EQUIV) --config job.yaml ) > $$dir/eqcheck.out 2>&1; rc=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	verdict=$$(grep -h 'Verdict:' $$dir/eqcheck.out | tail -n 1 | sed 's/.*Verdict: //'); \
+	grep -E '^(x|z|undriven|latch|full_case|parallel_case|init|stop) ' $$dir/in/ref.v.findings | \
+	  sed 's/^/  reference finding: /' | sort | uniq -c | sed 's/^ */  /' || true; \
+	case $$rc in \
+	  0) echo "PASS equivalence $* in $$seconds s: $$verdict";; \
+	  1) echo "FAIL equivalence $*: not equivalent ($$dir/eqcheck.out): $$verdict";; \
+	  2) echo "FAIL equivalence $*: no answer ($$dir/eqcheck.out): $$verdict";; \
+	  124) echo "FAIL equivalence $*: time-out after $$seconds s";; \
+	  *) echo "FAIL equivalence $*: exit code $$rc ($$dir/eqcheck.out): $$verdict";; \
+	esac; \
+	head -n 1 $$dir/candidate.txt | sed 's/^/  /'; \
+	[ $$rc -eq 0 ]
+
+# ----------------------------------------------------------------------------
+# Default proofs
+# ----------------------------------------------------------------------------
+equiv:
+	@status=0; \
+	for run in $(EQUIV_DEFAULT_RUNS); do \
+	  $(MAKE) --no-print-directory equiv-$$run || status=1; \
+	done; \
+	exit $$status
+
+equiv-routed:
+	@test -n "$(PNR_ROUTED)" || { echo "FAIL equivalence routed: PNR_ROUTED is not set"; exit 1; }
+	@test -f "$(PNR_ROUTED)" || { echo "FAIL equivalence routed: missing $(PNR_ROUTED), run make pnr"; exit 1; }
+	@$(MAKE) --no-print-directory equiv-layout EQUIV_NETLIST=$(PNR_ROUTED); status=$$?; \
+	if [ -f $(EQUIV_DIR)/layout/in/$(RTL_TOP).v ] && ! cmp -s $(PNR_NETLIST) $(EQUIV_DIR)/layout/in/$(RTL_TOP).v; then \
+	  echo "  note: the layout started from another netlist than this synthesis, so the RTL changed after make pnr"; \
+	fi; \
+	exit $$status
+
+# ----------------------------------------------------------------------------
+# Gate-level simulation
+# ----------------------------------------------------------------------------
+# The testbench runs on a synthesized netlist of a test geometry, from unknown
+# values in every cell, with the kit's cell models and without their timing.
+GATE_SIM_FLAGS  := -nospecify --timescale 1ns/1ps
+GATE_CELL_MODELS = $(SYNTH_STDCELL)/verilog/sg13g2_stdcell.v $(SYNTH_STDCELL)/verilog/sg13g2_udp.v
+GATE_FILELIST   := dv/tb/files_gate.f
+GATE_DIR         = $(BUILD)/gate
+
+# Each item is a top test (test:NAME) or a case of dv/tests/cases (case:NAME).
+GATE_RUNS          := g2 mix8
+GATE_CLUSTER_g2    := 6
+GATE_ITEMS_g2      := test:reset_known test:por_6 case:g2_marchc_mixed case:g2_final_read_lat3 \
+                      case:g2_stuckcol_rerun case:g2_rerun_split
+GATE_CLUSTER_mix8  := 4
+GATE_ITEMS_mix8    := test:reset_known test:por_4 case:mix8_allports_stop test:bypass
+
+.PHONY: gate-test $(GATE_RUNS:%=gate-%)
+
+$(GATE_RUNS:%=gate-%): gate-%: rtl-present
+	@test -n "$(PDK_ROOT)" || { echo "FAIL gate $*: PDK_ROOT is not set"; exit 1; }
+	@rm -rf $(GATE_DIR)/$* && mkdir -p $(GATE_DIR)/$*
+	@dir=$(GATE_DIR)/$*; \
+	if ! $(SYNTH) $(SYNTH_SCRIPT) top $(RTL_TOP) cluster $(GATE_CLUSTER_$*) \
+	       filelist $(RTL_LIST) includes dv/include liberty $(SYNTH_LIBERTY) \
+	       lef $(SYNTH_LEF) sdc $(SYNTH_SDC) threads $(EQUIV_THREADS) out $$dir \
+	       > $$dir/synth.log 2>&1; then \
+	  echo "FAIL gate $*: synthesis error ($$dir/synth.log)"; grep -m 20 -E '^(ERROR|Error)' $$dir/synth.log; exit 1; \
+	fi; \
+	if grep -q 'SV-003/include' $$dir/synth.log; then \
+	  echo "FAIL gate $*: an include override was not taken ($$dir/synth.log)"; exit 1; \
+	fi; \
+	sed 's/^module $(RTL_TOP)(/module $(RTL_TOP)_netlist(/' $$dir/$(RTL_TOP).v > $$dir/$(RTL_TOP)_netlist.v; \
+	grep -q '^module $(RTL_TOP)_netlist(' $$dir/$(RTL_TOP)_netlist.v || \
+	  { echo "FAIL gate $*: no module $(RTL_TOP) in the netlist"; exit 1; }; \
+	sed -n 's/^Note: \[FLOW-040\] \([0-9]* cells\).*/  netlist of cluster $(GATE_CLUSTER_$*): \1/p' $$dir/synth.log; \
+	status=0; \
+	for item in $(GATE_ITEMS_$*); do \
+	  kind=$${item%%:*}; name=$${item#*:}; log=$$dir/$$kind.$$name.log; \
+	  if [ $$kind = case ]; then args=+case=dv/tests/cases/$$name; else args=+test=$$name; fi; \
+	  timeout $(TEST_TIMEOUT) $(SIM) $(SIM_FILELIST) $(GATE_FILELIST) $$dir/$(RTL_TOP)_netlist.v \
+	    $(GATE_CELL_MODELS) $(GATE_SIM_FLAGS) $(SIM_TOP) tb_top $(SIM_PARAM)CLUSTER=$(GATE_CLUSTER_$*) \
+	    $(SIM_FLAGS) $$args > $$log 2>&1; rc=$$?; \
+	  if [ $$rc -eq 0 ] && grep -q '$(SIM_PASS_TEXT)' $$log; then \
+	    echo "PASS gate $*.$$kind.$$name"; \
+	  elif [ $$rc -eq 124 ]; then \
+	    echo "FAIL gate $*.$$kind.$$name: time-out after $(TEST_TIMEOUT) s ($$log)"; status=1; \
+	  else \
+	    echo "FAIL gate $*.$$kind.$$name: exit code $$rc ($$log)"; grep -m 5 -E 'error|Error' $$log; status=1; \
+	  fi; \
+	done; \
+	exit $$status
+
+gate-test:
+	@status=0; \
+	for run in $(GATE_RUNS); do \
+	  $(MAKE) --no-print-directory gate-$$run || status=1; \
+	done; \
+	exit $$status
+
+# Included ahead of the main targets, so the next rule read stays the default.
+.DEFAULT_GOAL :=
