@@ -4,6 +4,8 @@
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
+include tools/signoff.mk
 
 # ----------------------------------------------------------------------------
 # Design and folders

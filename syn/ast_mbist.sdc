@@ -109,6 +109,8 @@ set_load 0.010 [all_outputs]
 # ----------------------------------------------------------------------------
 # The reset trees are not buffered before placement, so recovery and removal
 # at the asynchronous clear pins are left untimed here and only data pins are
-# timed. This exception must be removed once the layout has buffered the
-# synchronized resets.
+# timed. The layout buffers the resets during the repair after placement and
+# removes this exception before the clock tree is built
+# (layout/time_resets.tcl), so the timing repair after the tree and the final
+# reports cover recovery and removal.
 set_false_path -to [all_registers -async_pins]
