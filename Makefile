@@ -90,6 +90,7 @@ CASE_NAMES := $(patsubst dv/tests/cases/%.case,%,$(wildcard dv/tests/cases/*.cas
 TOP_TESTS  :=
 -include dv/tb/tests.mk
 include dv/mutants/mutants.mk
+include dv/cov/coverage.mk
 
 ALL_TESTS := $(UNIT_DIRS:%=unit.%) $(TOP_TESTS:%=top.%) $(CASE_NAMES:%=case.%) \
              model.pytest model.ca_rules model.misr_poly model.regs_header

@@ -340,3 +340,73 @@ and the pause) at step 171. It holds the start, grant and fail inputs to one
 start, an immediate grant and no fails. These inputs only narrow the proofs'
 environment, so the end of the pass is reachable there too. No cover reaches
 the end of a pass at the 6-bit geometry.
+
+Simulator differences
+=====================
+
+Line, branch and cover-point coverage is measured with Verilator, because the
+simulator counts none. ``make coverage`` runs every unit testbench and every
+top-level and case test under Verilator with the plusargs and seed of the
+simulator run, one build for each testbench and cluster. A run passes on exit
+code 0, a ``TEST PASSED`` line and no error or assertion failure in its log.
+
+The random-start tests (``*_rstart_*``) start from Verilator's own random
+state (``+verilator+rand+reset+2`` with the test's seed). Verilator draws a
+value for every variable without an initializer, including those of the
+testbench, where the simulator randomizes the design's registers only.
+Verilator is a two-state simulator, so the checks for unknown values never
+fail under it, and ``$urandom`` gives other numbers than in the simulator for
+the same seed.
+
+The testbench was changed in the following places so that both simulators run
+it. Each change keeps the behaviour seen by the design, and the simulator's
+test run passes after them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Change
+     - Reason
+   * - ``holds[$-count_groups()+1]`` is written as
+       ``holds[holds.size()-count_groups()]``
+     - Verilator 5.052 refuses ``$`` in an index expression that is more than
+       a plain queue bound.
+   * - One process (``bus_server``) makes every register access, and
+       ``apb_access`` hands it the request
+     - Verilator copies a task into each of its callers. With the serial and
+       APB paths copied into every register access, the testbench became one
+       C++ file of 166 MB.
+   * - The APB pins are set with blocking assignments one time unit after the
+       clock edge, and dropped after an access unless the next access starts
+       at the same edge
+     - Verilator 5.052 keeps the first of two nonblocking assignments to one
+       variable in one time step of a suspended process (an open Verilator
+       issue, "the second non-blocking assignment to the same variable in one
+       time step is lost in a suspendable process"). The drop of ``psel`` at
+       the end of an access then won over the next access, and the design saw
+       ``penable`` without ``psel``.
+
+The top-level build also differs in two options. Loops are not unrolled
+(``--unroll-count 1``), because the testbench's model loops unrolled into
+every caller, and the C++ is compiled at ``-O0``. The include folder of the
+top-level testbench (``dv/tb``) is given on the command line, because
+Verilator does not search the folder of the including file.
+
+The following runs fail under Verilator only. They are listed in the known
+failures with the prefix ``cov.``, and their coverage is left out of the
+figures, because a failed run writes no coverage file.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Run
+     - Cause
+   * - ``unit.tdr``
+     - Four "performed before trst_n" checks see the access count of the
+       previous ``trst_n`` pulse, five accesses earlier.
+   * - ``unit.fail_count``
+     - The checker's ``a_total_step`` and ``a_rows_step`` assertions (with
+       ``$past`` inside a generate loop) fail on nearly every cycle, while the
+       testbench's reference checks of the same counters pass.

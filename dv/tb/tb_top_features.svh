@@ -66,6 +66,15 @@
     logic [DW-1:0] predicted[2];
     logic [DW-1:0] state;
     int            start;
+    // The testbench has no automaton order. A fault-free slice gives equal
+    // signatures in any order, so no record is expected; a planted fault is
+    // not predicted and must not be combined with that order.
+    if (slice_offset(order, size, 0) < 0) begin
+      if (stuck_offset >= 0) fail("tr_expect: a planted fault with the automaton order");
+      tr_exp_records.delete();
+      tr_exp_misr = '0;
+      return;
+    end
     ones = width_ones(width);
     predicted[0] = '0;
     predicted[1] = '0;
