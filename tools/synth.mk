@@ -19,11 +19,27 @@ SYNTH_DIR       = $(BUILD)/synth
 # ----------------------------------------------------------------------------
 # cluster1 is the production FFT cluster. full reads the tables of
 # syn/include, eight ports of 65,536 x 72 at latency 3.
-SYNTH_RUNS             := cluster1 full
+SYNTH_RUNS             := cluster1 full psn
 SYNTH_CLUSTER_cluster1 := 1
 SYNTH_INCLUDE_cluster1 :=
 SYNTH_CLUSTER_full     := 4
 SYNTH_INCLUDE_full     := syn/include
+
+# psn is the scan network's production row.
+SYNTH_CLUSTER_psn      := 0
+SYNTH_INCLUDE_psn      :=
+SYNTH_TOP_psn          := ast_psn
+SYNTH_LIST_psn         := rtl/psn/ast_psn.f
+SYNTH_PARAM_psn        := CONFIG
+SYNTH_SDC_psn          := syn/ast_psn.sdc
+SYNTH_BYPASS_psn       := 0
+
+# defaults of the memory BIST's runs
+synth_top    = $(or $(SYNTH_TOP_$(1)),$(RTL_TOP))
+synth_list   = $(or $(SYNTH_LIST_$(1)),$(RTL_LIST))
+synth_param  = $(or $(SYNTH_PARAM_$(1)),CLUSTER)
+synth_sdc    = $(or $(SYNTH_SDC_$(1)),$(SYNTH_SDC))
+synth_bypass = $(or $(SYNTH_BYPASS_$(1)),1)
 
 .PHONY: synth synth-clean $(SYNTH_RUNS:%=synth-%)
 
@@ -38,9 +54,10 @@ $(SYNTH_RUNS:%=synth-%): synth-%: rtl-present
 	@test -n "$(SYNTH_CLUSTER_$*)" || { echo "FAIL synthesis $*: unknown geometry"; exit 1; }
 	@rm -rf $(SYNTH_DIR)/$* && mkdir -p $(SYNTH_DIR)/$*
 	@log=$(SYNTH_DIR)/$*/synth.log; \
-	if ! $(SYNTH) $(SYNTH_SCRIPT) top $(RTL_TOP) cluster $(SYNTH_CLUSTER_$*) \
-	       filelist $(RTL_LIST) includes "$(SYNTH_INCLUDE_$*)" liberty $(SYNTH_LIBERTY) \
-	       lef $(SYNTH_LEF) sdc $(SYNTH_SDC) threads $(SYNTH_THREADS) out $(SYNTH_DIR)/$* \
+	if ! $(SYNTH) $(SYNTH_SCRIPT) top $(call synth_top,$*) cluster $(SYNTH_CLUSTER_$*) \
+	       filelist $(call synth_list,$*) includes "$(SYNTH_INCLUDE_$*)" liberty $(SYNTH_LIBERTY) \
+	       lef $(SYNTH_LEF) sdc $(call synth_sdc,$*) threads $(SYNTH_THREADS) out $(SYNTH_DIR)/$* \
+	       param $(call synth_param,$*) bypass $(call synth_bypass,$*) \
 	       > $$log 2>&1; then \
 	  echo "FAIL synthesis $*: tool error ($$log)"; grep -m 20 -E '^(ERROR|Error)' $$log; exit 1; \
 	fi
@@ -51,7 +68,7 @@ $(SYNTH_RUNS:%=synth-%): synth-%: rtl-present
 	if grep -q 'SDC-002' $$log; then \
 	  echo "FAIL synthesis $*: a constraint was not applied ($$log)"; grep 'SDC-002' $$log; exit 1; \
 	fi; \
-	for bypass in func rdata; do \
+	for bypass in $(if $(filter 1,$(call synth_bypass,$*)),func rdata); do \
 	  grep -q '^Endpoint .*, slack [-0-9.]*$$' $(SYNTH_DIR)/$*/bypass_$$bypass.rpt || \
 	    { echo "FAIL synthesis $*: no timed bypass path in bypass_$$bypass.rpt"; exit 1; }; \
 	done; \
@@ -71,7 +88,7 @@ $(SYNTH_RUNS:%=synth-%): synth-%: rtl-present
 	  echo "FAIL synthesis $*: a report lacks slack, cells, area or the failing count"; exit 1; \
 	fi; \
 	summary="worst setup slack $$slack ns, $$failing failing endpoints, $$cells cells, area $$area um2"; \
-	for bypass in func rdata; do \
+	for bypass in $(if $(filter 1,$(call synth_bypass,$*)),func rdata); do \
 	  sed -n 's/^Endpoint \(.*\), slack \([-0-9.]*\)$$/  bypass '$$bypass': \1 slack \2/p' \
 	    $(SYNTH_DIR)/$*/bypass_$$bypass.rpt; \
 	done; \

@@ -5,6 +5,8 @@
 #   gatesyn tools/synth.tcl key value ..
 # with the keys top, cluster, filelist, includes, liberty, lef, sdc, threads
 # and out. includes is a list of folders searched ahead of the file list's.
+# The optional key param names the top parameter that cluster sets (CLUSTER
+# when absent), and bypass 0 leaves out the memory BIST's bypass reports.
 # The optional keys stages and reference, given by tools/signoff.mk, name the
 # stage folder and the reference file of the equivalence check.
 
@@ -90,7 +92,13 @@ read_lef $opt(lef)
 # Design
 # ----------------------------------------------------------------------------
 # The override folders come first, so their ast_cluster_cfg.vh wins.
-set read_args [list -top $opt(top) -parameter CLUSTER=$opt(cluster) -ignore_assertions]
+if {![info exists opt(param)]} {
+  set opt(param) CLUSTER
+}
+if {![info exists opt(bypass)]} {
+  set opt(bypass) 1
+}
+set read_args [list -top $opt(top) -parameter $opt(param)=$opt(cluster) -ignore_assertions]
 foreach folder [concat $opt(includes) $list_includes] {
   lappend read_args -include $folder
 }
@@ -136,7 +144,9 @@ report_design_area > $opt(out)/area.rpt
 report_check_types -max_slew -max_capacitance -max_fanout -violators > $opt(out)/drv.rpt
 
 # functional bypass, port to port
+if {$opt(bypass)} {
 set func_in [get_ports {func_req func_we func_addr func_wdata func_wmask}]
 set mem_out [get_ports {mem_req mem_we mem_addr mem_wdata mem_wmask}]
 report_checks -from $func_in -to $mem_out > $opt(out)/bypass_func.rpt
 report_checks -from [get_ports mem_rdata] -to [get_ports func_rdata] > $opt(out)/bypass_rdata.rpt
+}
