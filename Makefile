@@ -66,6 +66,7 @@ lint: rtl-present
 	    echo "FAIL lint slang cluster $$cluster ($$log)"; grep -m 20 -E 'error|warning' $$log; status=1; \
 	  fi; \
 	done; \
+	$(MAKE) --no-print-directory psn-lint || status=1; \
 	exit $$status
 
 # ----------------------------------------------------------------------------
@@ -75,12 +76,15 @@ lint: rtl-present
 elab: rtl-present
 	@mkdir -p $(ELAB_DIR)
 	@log=$(ELAB_DIR)/cluster$(ELAB_CLUSTER).log; \
+	status=0; \
 	if $(ELAB_LINT) $(ELAB_LINT_TOP) $(RTL_TOP) $(ELAB_LINT_FLAGS) \
 	     $(ELAB_LINT_PARAM)CLUSTER=$(ELAB_CLUSTER) $(ELAB_LINT_LIST) $(RTL_LIST) > $$log 2>&1; then \
 	  echo "PASS synthesis lint cluster $(ELAB_CLUSTER)"; grep -i 'warning' $$log || true; \
 	else \
-	  echo "FAIL synthesis lint cluster $(ELAB_CLUSTER) ($$log)"; tail -n 30 $$log; exit 1; \
-	fi
+	  echo "FAIL synthesis lint cluster $(ELAB_CLUSTER) ($$log)"; tail -n 30 $$log; status=1; \
+	fi; \
+	$(MAKE) --no-print-directory psn-elab || status=1; \
+	exit $$status
 
 # ----------------------------------------------------------------------------
 # Test list
@@ -91,9 +95,11 @@ TOP_TESTS  :=
 -include dv/tb/tests.mk
 include dv/mutants/mutants.mk
 include dv/cov/coverage.mk
+include dv/psn/psn.mk
 
 ALL_TESTS := $(UNIT_DIRS:%=unit.%) $(TOP_TESTS:%=top.%) $(CASE_NAMES:%=case.%) \
              model.pytest model.ca_rules model.misr_poly model.regs_header
+ALL_TESTS += $(PSN_TESTS)
 ifeq ($(UNIT_DIRS),)
 ALL_TESTS += unit.none
 endif
