@@ -178,3 +178,33 @@ $(TEST_DIR)/psn.top.none.result: FORCE
 
 $(TEST_DIR)/psn.sys.none.result: FORCE
 	$(call run_test,psn.sys.none,true,no system test in dv/psn/sys/tests.mk,)
+
+# ----------------------------------------------------------------------------
+# Scan network tests alone
+# ----------------------------------------------------------------------------
+.PHONY: psn-test psn-test-results
+psn-test-results: $(PSN_TESTS:%=$(TEST_DIR)/%.result)
+
+psn-test:
+	@mkdir -p $(TEST_DIR)
+	@rm -f $(PSN_TESTS:%=$(TEST_DIR)/%.result) $(TEST_DIR)/psn_results.txt
+	@$(MAKE) --no-print-directory -k psn-test-results
+	@for name in $(PSN_TESTS); do \
+	  cat $(TEST_DIR)/$$name.result 2>/dev/null || echo "FAIL $$name: no result"; \
+	done > $(TEST_DIR)/psn_results.txt
+	@bash scripts/test_summary.sh $(TEST_DIR)/psn_results.txt $(KNOWN_FAILURES)
+
+# ----------------------------------------------------------------------------
+# Mutants
+# ----------------------------------------------------------------------------
+# Units whose rows run in CI, each added once its own tests pass
+PSN_MUTANT_CI_UNITS ?= ingress root_regs egress node field scan_host repair_host bira bira_sub \
+                       fuse fuse_unpack fuse_inject fuse_pgm psn
+
+.PHONY: mutants-psn mutants-psn-ci
+mutants-psn: psn-present
+	$(PYTHON) $(MUTANT_SCRIPT) --block psn run --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT)
+
+mutants-psn-ci: psn-present
+	$(PYTHON) $(MUTANT_SCRIPT) --block psn check --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \
+	  --units "$(PSN_MUTANT_CI_UNITS)"
