@@ -21,6 +21,7 @@ module ast_psn_fuse_inject #(
   `include "ast_psn_defs.vh"
   `include "ast_psn_cfg_fn.vh"
   `include "ast_psn_cfg.vh"
+  `include "ast_psn_crc_fn.vh"
 
   // ==========================================================================
   // Sizes and values
@@ -72,19 +73,6 @@ module ast_psn_fuse_inject #(
   // ==========================================================================
   // Header with CRC
   // ==========================================================================
-  function [AST_PSN_CRC_W-1:0] crc8;
-    input [AST_PSN_HDR_CRC_LSB-1:0] bits;
-    integer i;
-    reg feedback;
-    begin
-      crc8 = {AST_PSN_CRC_W{1'b0}};
-      for (i = AST_PSN_HDR_CRC_LSB - 1; i >= 0; i = i - 1) begin
-        feedback = crc8[AST_PSN_CRC_W-1] ^ bits[i];
-        crc8 = {crc8[AST_PSN_CRC_W-2:0], 1'b0} ^ (feedback ? AST_PSN_CRC_POLY : 8'h00);
-      end
-    end
-  endfunction
-
   function [AST_PSN_HDR_W-1:0] header;
     input [AST_PSN_HDR_OP_W-1:0] opcode;
     input [AST_PSN_ID_W-1:0] node;
@@ -93,7 +81,7 @@ module ast_psn_fuse_inject #(
     reg [AST_PSN_HDR_CRC_LSB-1:0] fields;
     begin
       fields = {length, index, node, opcode};
-      header = {crc8(fields), fields};
+      header = {ast_psn_crc8(fields), fields};
     end
   endfunction
 
