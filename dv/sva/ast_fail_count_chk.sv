@@ -63,28 +63,28 @@ module ast_fail_count_chk (
   // ==========================================================================
   // Counter steps
   // ==========================================================================
+  // Each $past takes a slice of the input port. Verilator 5.052 never samples
+  // the $past of a net declared inside a generate block (it stays at its
+  // initial 0), so no such net is used here.
   genvar port;
   generate
     for (port = 0; port < AST_MAX_PORTS; port = port + 1) begin : g_port
-      wire [TOTAL_W-1:0] total = fail_total[port*TOTAL_W+:TOTAL_W];
-      wire [TOTAL_W-1:0] rows = fail_rows[port*TOTAL_W+:TOTAL_W];
-
       a_total_step :
-      assert property (!count_clear |=> total == $past(
-          total
+      assert property (!count_clear |=> fail_total[port*TOTAL_W+:TOTAL_W] == $past(
+          fail_total[port*TOTAL_W+:TOTAL_W]
       ) + ($past(
           counted[port]
       ) && $past(
-          total
+          fail_total[port*TOTAL_W+:TOTAL_W]
       ) != '1));
 
       a_rows_step :
-      assert property (!count_clear |=> rows == $past(
-          rows
+      assert property (!count_clear |=> fail_rows[port*TOTAL_W+:TOTAL_W] == $past(
+          fail_rows[port*TOTAL_W+:TOTAL_W]
       ) + ($past(
           counted[port] && new_row[port]
       ) && $past(
-          rows
+          fail_rows[port*TOTAL_W+:TOTAL_W]
       ) != '1));
     end
   endgenerate
@@ -92,13 +92,15 @@ module ast_fail_count_chk (
   genvar bit_index;
   generate
     for (bit_index = 0; bit_index < AST_DATA_W; bit_index = bit_index + 1) begin : g_io
-      wire [IO_W-1:0] count = io_count[bit_index*IO_W+:IO_W];
-
       a_io_never_down :
-      assert property (!count_clear |=> count >= $past(count));
+      assert property (!count_clear |=> io_count[bit_index*IO_W+:IO_W] >= $past(
+          io_count[bit_index*IO_W+:IO_W]
+      ));
 
       a_io_single_step :
-      assert property (!count_clear |=> count - $past(count) <= 1);
+      assert property (!count_clear |=> io_count[bit_index*IO_W+:IO_W] - $past(
+          io_count[bit_index*IO_W+:IO_W]
+      ) <= 1);
     end
   endgenerate
 

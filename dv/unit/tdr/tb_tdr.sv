@@ -583,12 +583,16 @@ module tb_tdr;
   // the test counts the edges at which that happens.
   int acks_in_trst = 0;
   int accesses_at_trst = 0;
+  int trst_falls = 0;
 
   always @(posedge tck) begin
     if (!u_tdr.tdr_rst_n && u_tdr.pending_q && !u_tdr.pending) acks_in_trst++;
   end
 
-  always @(negedge trst_n) accesses_at_trst = tdr_accesses;
+  always @(negedge trst_n) begin
+    accesses_at_trst = tdr_accesses;
+    trst_falls++;
+  end
 
   // trst_n pulse while a command is in flight, starting right after its
   // Update-DR (before the clk side takes it) or just after its register bus
@@ -597,6 +601,10 @@ module tb_tdr;
     logic [TDR_W-1:0] result;
     command_t cmd = random_command();
     int count_before = tdr_accesses;
+    int falls_before = trst_falls;
+    // The join can resume this task in the time step of the trst_n fall,
+    // before the monitor above has run. Both wake on the same assignment in
+    // no fixed order, so the task waits for the monitor's sample.
     if (after_access) begin
       fork
         issue(cmd);
@@ -605,11 +613,13 @@ module tb_tdr;
           #1 trst_n = 1'b0;
         end
       join
+      wait (trst_falls == falls_before + 1);
       check({what, ": performed before trst_n"}, accesses_at_trst, count_before + 1);
     end else begin
       trst_at_update = 1'b1;
       issue(cmd);
       trst_at_update = 1'b0;
+      wait (trst_falls == falls_before + 1);
       check({what, ": not yet performed at trst_n"}, accesses_at_trst, count_before);
     end
     repeat (hold) @(negedge tck);
