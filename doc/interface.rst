@@ -162,6 +162,10 @@ mem_wmask         out    8x72   SRAM bit write enable
 mem_rdata         in     8x72   SRAM read data
 hold_req          out    8      the controller asks the master to hold off
 hold_ack          in     8      the master grants the hold
+fail_event_valid  out    8      a failing read of the port (see Fail events)
+fail_event_addr   out    8x16   word address of the failing read
+fail_event_bits   out    8x72   1 where the read data differed from the
+                                expected data
 ================  =====  =====  ==============================================
 
 SRAM timing
@@ -891,6 +895,33 @@ new group, and is loaded only by CONTINUE or a rerun.
 A record is visible in the FAIL registers from the edge after its stage F
 edge when it is the head. FAIL_POP at edge ``e`` removes the head after ``e``.
 
+Fail events
+-----------
+
+Every failing read is also reported on the fail event pins of its port, for
+a memory repair controller. The pins of port ``p`` are bit ``p`` of
+``fail_event_valid``, bits ``[p*16 +: 16]`` of ``fail_event_addr`` and bits
+``[p*72 +: 72]`` of ``fail_event_bits``. They are driven from the stage K
+registers of the compare.
+
+For a read that loads stage I at edge ``n``, the event is driven after edge
+``n + 3 + Lg`` (stage K) and is sampled by the receiver at edge
+``n + 4 + Lg``, the stage F edge at which the fail FIFO takes the same
+record. It lasts one cycle. ``fail_event_addr`` is the word address of the
+read and ``fail_event_bits`` holds the failing bits of the record, with 0 at
+and above the port's WIDTH. A port gives at most one event per cycle, and
+failing reads in consecutive cycles give events in consecutive cycles. While
+``fail_event_valid`` is low, ``fail_event_bits`` is 0 and ``fail_event_addr``
+has no meaning.
+
+The event pins are not filtered by the fail FIFO. Every failing read of every
+pass gives one event, including reads below SKIP in a rerun, records that
+find no free slot, records after OVERFLOW and reads that complete after a
+stop-on-fail decision. A cell that fails in several passes is therefore
+reported once per pass. COUNT_CLEAR and FAIL_POP do not change the events,
+and the run mode changes them only through the passes it runs. A transparent
+run gives no event, and its signature records go to the fail FIFO only.
+
 Counters and MISR
 -----------------
 
@@ -989,6 +1020,13 @@ ABORT before the grant ends the run at once, as in a march run. ABORT after
 the grant is held until the transparent run ends, because the run is bounded
 and stopping mid-march would leave inverted words. An ``rst_n`` during the
 hold leaves the slice content undefined.
+
+An ABORT that acts at the grant edge ``g`` counts as before the grant. This is
+the case for an ABORT held by a pending transparent start when ``hold_ack`` is
+already high, because it acts at ``x = s + 1``, which is then also ``g``. The
+port is released at ``x + Lg + 4`` without any op, DONE and ABORTED are set
+with PASS low, TR_STATUS.ABORT_HELD stays 0 and TR_BASE is unchanged. With a
+later grant the held ABORT acts before the grant, with the same result.
 
 Serial test data register
 =========================
@@ -1129,6 +1167,7 @@ configuration write at the start edge ``s``   refused with ``pslverr``: the star
 START or por_start rise while pending         joins the pending start, one run starts
 MODE written while a start is pending         MODE and TRANSPARENT taken, checked at ``s``
 ABORT while a start is pending                held, acts at ``s + 1`` if the start is accepted
+ABORT and a grant at the same edge            ABORT, counted as before the grant
 CONTINUE while a start is pending             no effect
 por_start rise and a configuration write at   with no start pending: the write takes effect
 one edge                                      and the start acts at ``w + 3``
@@ -1141,6 +1180,21 @@ grant and timeout at the same edge            grant
 por_start rising while busy                   refused with BUSY
 COUNT_CLEAR at an edge that counts a fail     clear wins, the fail is not counted
 ============================================  ===================================================
+
+Integration with memory repair
+==============================
+
+The fail event pins feed a repair controller, such as the repair hosts of
+the Astoria scan network, which loads the repair registers of the memories
+outside this block. Two rules apply at the chip level.
+
+1. The power-on test must start after the repair registers are loaded.
+   Driving ``por_start`` from the scan network's ``repair_done`` is enough,
+   because a rising edge of ``por_start`` starts the run (see Starting).
+2. A repair register must never change while its memory is in functional use
+   or held by a BIST run, from the edge at which ``hold_req`` rises to the
+   release. A change during a run would move cells between two reads of the
+   same address, and a change during functional use would corrupt data.
 
 Unit interfaces
 ===============

@@ -341,6 +341,41 @@ start, an immediate grant and no fails. These inputs only narrow the proofs'
 environment, so the end of the pass is reachable there too. No cover reaches
 the end of a pass at the 6-bit geometry.
 
+Directed checks without a cover point
+=====================================
+
+The following table lists checks that are made by directed tests and by the
+testbench's monitors rather than by cover points.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Check
+     - Test
+   * - Fail event pins against the model's list of every failing read, entry
+       for entry (port, address, bits), in normal mode with overflow, in
+       stop-on-fail and rerun-and-skip with their reruns, with eight ports
+       failing together, on a mixed-latency group, on the final read, and
+       with no event in a transparent run
+     - top.events_stuckcol_normal, top.events_stuckcol_stop,
+       top.events_stuckcol_rerun, top.events_allports_stop,
+       top.events_mixed_rerun, top.events_final_read_stop,
+       top.events_transparent
+   * - Every event at its stage F edge (the SRAM sampled a read of the same
+       address Lg + 2 edges before), failing bits non-zero and 0 at and
+       above WIDTH, bits 0 without valid, pins of unused ports low
+     - every top-level and case test
+   * - Transparent runs in automaton order on random content with the
+       signature records and MISR of the model, S 16 and 256, a good slice
+       and a stuck cell that fails an up and a down element, with the content
+       of every port unchanged afterwards
+     - case.a6_tr_automaton_good, case.a6_tr_automaton_saf,
+       case.tr256_tr_automaton_good, case.tr256_tr_automaton_saf
+   * - ABORT held by a pending transparent start, with ``hold_ack`` already
+       high (ABORT at the grant edge) and with a late grant
+     - top.startcheck_tr_base
+
 Simulator differences
 =====================
 
@@ -393,20 +428,30 @@ every caller, and the C++ is compiled at ``-O0``. The include folder of the
 top-level testbench (``dv/tb``) is given on the command line, because
 Verilator does not search the folder of the including file.
 
-The following runs fail under Verilator only. They are listed in the known
-failures with the prefix ``cov.``, and their coverage is left out of the
-figures, because a failed run writes no coverage file.
+Two runs once failed under Verilator only. Their causes are given below.
+Both were fixed without weakening a check, and both runs now pass in both
+simulators and count in the coverage figures.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
    * - Run
-     - Cause
+     - Cause and fix
    * - ``unit.tdr``
-     - Four "performed before trst_n" checks see the access count of the
-       previous ``trst_n`` pulse, five accesses earlier.
+     - A testbench race. The ``trst_n`` task drives ``trst_n`` low in a
+       forked branch and checks the access count after the join. The join
+       can resume the task in the time step of the fall, and the
+       ``negedge trst_n`` monitor that takes the count wakes on the same
+       assignment. Either order is legal, and Verilator ran the task first,
+       so it read the count of the previous pulse, five accesses earlier. The
+       task now waits until the monitor has counted the fall.
    * - ``unit.fail_count``
-     - The checker's ``a_total_step`` and ``a_rows_step`` assertions (with
-       ``$past`` inside a generate loop) fail on nearly every cycle, while the
-       testbench's reference checks of the same counters pass.
+     - A Verilator 5.052 defect. The ``$past`` of a net declared inside a
+       generate block of the checker is never sampled and keeps its initial
+       0, so ``a_total_step`` and ``a_rows_step`` fired on every cycle after
+       the first count, and the two per-bit assertions were silently weaker.
+       The four assertions now take ``$past`` of slices of the checker's
+       input ports. Counter faults planted in a copy of the RTL (a step of
+       two in FAIL_TOTAL, a row counted without a new row, a step of two in
+       IO_COUNT) each fire the rewritten assertion in both simulators.

@@ -41,7 +41,10 @@ module ast_mbist #(
     mem_wmask,
     mem_rdata,
     hold_req,
-    hold_ack
+    hold_ack,
+    fail_event_valid,
+    fail_event_addr,
+    fail_event_bits
 );
 
   `include "ast_defs.vh"
@@ -103,6 +106,11 @@ module ast_mbist #(
   output wire [ALL_DATA_W-1:0] mem_wmask;
   output wire [AST_MAX_PORTS-1:0] hold_req;
   input wire [AST_MAX_PORTS-1:0] hold_ack;
+
+  // fail events for memory repair
+  output wire [AST_MAX_PORTS-1:0] fail_event_valid;
+  output wire [ALL_ADDR_W-1:0] fail_event_addr;
+  output wire [ALL_DATA_W-1:0] fail_event_bits;
 
   // ==========================================================================
   // Reset
@@ -765,6 +773,26 @@ module ast_mbist #(
       .resume_valid   (resume_valid),
       .stored_ports_fs(stored_ports_fs)
   );
+
+  // ==========================================================================
+  // Fail events
+  // ==========================================================================
+  // The events are the compare's stage K registers, so every failing read
+  // appears once, unfiltered by SKIP or a full FIFO. The compare flags no port
+  // during a transparent run.
+  assign fail_event_valid = fail_ports_ks;
+  assign fail_event_bits  = fail_bits_ks;
+
+  genvar event_port;
+  generate
+    for (event_port = 0; event_port < AST_MAX_PORTS; event_port = event_port + 1) begin : g_event
+      if (event_port < NUM_PORTS) begin : g_used
+        assign fail_event_addr[event_port*AST_ADDR_W+:AST_ADDR_W] = tag_addr_ks;
+      end else begin : g_unused
+        assign fail_event_addr[event_port*AST_ADDR_W+:AST_ADDR_W] = {AST_ADDR_W{1'b0}};
+      end
+    end
+  endgenerate
 
   // ==========================================================================
   // Fail counters

@@ -66,7 +66,8 @@ set_input_delay -clock clk -min $sram_in_min [get_ports mem_rdata]
 # ----------------------------------------------------------------------------
 # clk domain outputs
 # ----------------------------------------------------------------------------
-set bus_outputs [get_ports {done pass prdata pready pslverr hold_req}]
+set bus_outputs [get_ports {done pass prdata pready pslverr hold_req \
+                             fail_event_valid fail_event_addr fail_event_bits}]
 set_output_delay -clock clk -max $bus_out_max $bus_outputs
 set_output_delay -clock clk -min $bus_out_min $bus_outputs
 

@@ -11,6 +11,9 @@ hex unless marked dec.
     reg <offset> <value>                          APB write before the start
     grant <port> <always|never|dec>               master behaviour
     start <ctrl>                                  CTRL write with START set
+    word <port> <addr> <value>                    content before the run, 0 elsewhere
+    check counters                                counter lines after the run
+    check content                                 every port's content unchanged by the run
     fault <port> saf <addr> <bit> <0|1>           stuck-at
     fault <port> tf <addr> <bit> <rise|fall>      blocked transition
     fault <port> cfin <aaddr> <abit> <rise|fall> <vaddr> <vbit>

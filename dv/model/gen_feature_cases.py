@@ -6,6 +6,8 @@ import argparse
 import sys
 from pathlib import Path
 
+import numpy as np
+
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from astmodel import Fault, cluster, run  # noqa: E402
@@ -75,6 +77,28 @@ def build_cases():
     cases["g2_tr_automaton_port1"] = case(6, "transparent March C- on port 1, S 16, automaton, Lg 3",
                                           registers=tr_regs(transparent_march(5), 1, 0, 0x10),
                                           start=CTRL_TRANSPARENT)
+    # automaton order on random content, a good slice and one with a stuck cell, S 16 and 256
+    for number, port, code, base, seed in ((1, 0, 0, 0x20, 801), (8, 2, 4, 0x00, 802)):
+        geometry = cluster(number)
+        size = 16 << code
+        width = geometry.ports[port].width
+        rng = np.random.default_rng(seed)
+        content = [int(rng.integers(0, 1 << 62)) << 10 | int(rng.integers(0, 1 << 10)) for _ in
+                   range(geometry.ports[port].words)]
+        content = [word & ((1 << width) - 1) for word in content]
+        stuck_address = base + size // 2 + 3
+        stuck_bit = width - 3
+        stuck_value = 1 - ((content[stuck_address] >> stuck_bit) & 1)
+        registers = tr_regs(transparent_march(5), port, code, base)
+        for label, faults in (("good", []), ("saf", [(port, Fault("saf", stuck_address, stuck_bit, stuck_value))])):
+            comment = (f"transparent March C-, automaton, S {size}, random content"
+                       + (f", stuck-at-{stuck_value} inside the slice" if faults else ", good slice"))
+            item = case(number, comment, registers=registers, faults=faults, start=CTRL_TRANSPARENT)
+            for address, value in enumerate(content):
+                item.add_word(port, address, value)
+            item.checks.append("content")
+            cases[f"{geometry.name}_tr_automaton_{label}"] = item
+
     cases["a6_tr_saf0"] = case(1, "transparent run, stuck-at-0 inside the slice",
                                registers=tr_regs(transparent_march(0), 0, 1, 0x20),
                                faults=[(0, Fault("saf", 0x2B, 5, 0))], start=CTRL_TRANSPARENT)
@@ -137,6 +161,13 @@ def write_cases(directory=CASE_DIR):
     written = []
     for name, item in build_cases().items():
         result = run(item)
+        if name.endswith("_tr_automaton_saf"):
+            downs = {record.entry for record in result.records} & {2, 3}
+            ups = {record.entry for record in result.records} & {0, 1, 4}
+            if not (downs and ups):
+                raise SystemExit(f"{name}: the stuck cell must fail an up and a down element")
+        if name.endswith("_tr_automaton_good") and result.records:
+            raise SystemExit(f"{name}: a good slice gave signature records")
         (directory / f"{name}.case").write_text(item.text())
         (directory / f"{name}.exp").write_text(EXP_HEADER + "\n" + "\n".join(result.lines) + "\n")
         end = next(line for line in result.lines if line.startswith("end"))

@@ -3,13 +3,15 @@
 // ============================================================================
 
 module ast_mbist_chk (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       run_transparent,
-    input logic       tr_fail_ks,
-    input logic [7:0] tr_port_bit,
-    input logic [7:0] tr_port_q,
-    input logic [7:0] fail_ports_ks
+    input logic         clk,
+    input logic         rst_n,
+    input logic         run_transparent,
+    input logic         tr_fail_ks,
+    input logic [  7:0] tr_port_bit,
+    input logic [  7:0] tr_port_q,
+    input logic [  7:0] fail_ports_ks,
+    input logic [  7:0] fail_event_valid,
+    input logic [575:0] fail_event_bits
 );
 
   default clocking cb @(posedge clk);
@@ -31,17 +33,33 @@ module ast_mbist_chk (
   assert property (disable iff (!rst_n) tr_fail_ks |-> run_transparent)
   else $error("transparent fail outside a transparent run");
 
+  // ==========================================================================
+  // Fail event pins
+  // ==========================================================================
+  a_no_event_in_transparent :
+  assert property (disable iff (!rst_n) run_transparent |-> fail_event_valid == 8'd0)
+  else $error("fail event during a transparent run");
+
+  for (genvar port = 0; port < 8; port++) begin : g_event
+    a_event_bits_with_valid :
+    assert property (disable iff (!rst_n)
+        fail_event_valid[port] == (fail_event_bits[port*72+:72] != 72'd0))
+    else $error("fail event bits of port %0d without valid, or valid without bits", port);
+  end
+
   c_tr_record :
   cover property (disable iff (!rst_n) run_transparent && tr_fail_ks);
 
 endmodule
 
 bind ast_mbist ast_mbist_chk u_mbist_chk (
-    .clk            (clk),
-    .rst_n          (rst_sync_n),
-    .run_transparent(run_transparent),
-    .tr_fail_ks     (tr_fail_ks),
-    .tr_port_bit    (tr_port_bit),
-    .tr_port_q      (tr_port_q),
-    .fail_ports_ks  (fail_ports_ks)
+    .clk             (clk),
+    .rst_n           (rst_sync_n),
+    .run_transparent (run_transparent),
+    .tr_fail_ks      (tr_fail_ks),
+    .tr_port_bit     (tr_port_bit),
+    .tr_port_q       (tr_port_q),
+    .fail_ports_ks   (fail_ports_ks),
+    .fail_event_valid(fail_event_valid),
+    .fail_event_bits (fail_event_bits)
 );

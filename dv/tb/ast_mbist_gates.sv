@@ -44,7 +44,10 @@ module ast_mbist #(
     mem_wmask,
     mem_rdata,
     hold_req,
-    hold_ack
+    hold_ack,
+    fail_event_valid,
+    fail_event_addr,
+    fail_event_bits
 );
 
   `include "ast_defs.vh"
@@ -95,48 +98,54 @@ module ast_mbist #(
   output wire [ALL_DATA_W-1:0] mem_wmask;
   output wire [AST_MAX_PORTS-1:0] hold_req;
   input wire [AST_MAX_PORTS-1:0] hold_ack;
+  output wire [AST_MAX_PORTS-1:0] fail_event_valid;
+  output wire [ALL_ADDR_W-1:0] fail_event_addr;
+  output wire [ALL_DATA_W-1:0] fail_event_bits;
 
   // --------------------------------------------------------------------------
   // Netlist
   // --------------------------------------------------------------------------
   ast_mbist_netlist u_netlist (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .por_start  (por_start),
-      .done       (done),
-      .pass       (pass),
-      .psel       (psel),
-      .penable    (penable),
-      .pwrite     (pwrite),
-      .paddr      (paddr),
-      .pwdata     (pwdata),
-      .pstrb      (pstrb),
-      .pprot      (pprot),
-      .prdata     (prdata),
-      .pready     (pready),
-      .pslverr    (pslverr),
-      .tck        (tck),
-      .trst_n     (trst_n),
-      .tdr_sel    (tdr_sel),
-      .tdr_capture(tdr_capture),
-      .tdr_shift  (tdr_shift),
-      .tdr_update (tdr_update),
-      .tdi        (tdi),
-      .tdo        (tdo),
-      .func_req   (func_req),
-      .func_we    (func_we),
-      .func_addr  (func_addr),
-      .func_wdata (func_wdata),
-      .func_wmask (func_wmask),
-      .func_rdata (func_rdata),
-      .mem_req    (mem_req),
-      .mem_we     (mem_we),
-      .mem_addr   (mem_addr),
-      .mem_wdata  (mem_wdata),
-      .mem_wmask  (mem_wmask),
-      .mem_rdata  (mem_rdata),
-      .hold_req   (hold_req),
-      .hold_ack   (hold_ack)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .por_start       (por_start),
+      .done            (done),
+      .pass            (pass),
+      .psel            (psel),
+      .penable         (penable),
+      .pwrite          (pwrite),
+      .paddr           (paddr),
+      .pwdata          (pwdata),
+      .pstrb           (pstrb),
+      .pprot           (pprot),
+      .prdata          (prdata),
+      .pready          (pready),
+      .pslverr         (pslverr),
+      .tck             (tck),
+      .trst_n          (trst_n),
+      .tdr_sel         (tdr_sel),
+      .tdr_capture     (tdr_capture),
+      .tdr_shift       (tdr_shift),
+      .tdr_update      (tdr_update),
+      .tdi             (tdi),
+      .tdo             (tdo),
+      .func_req        (func_req),
+      .func_we         (func_we),
+      .func_addr       (func_addr),
+      .func_wdata      (func_wdata),
+      .func_wmask      (func_wmask),
+      .func_rdata      (func_rdata),
+      .mem_req         (mem_req),
+      .mem_we          (mem_we),
+      .mem_addr        (mem_addr),
+      .mem_wdata       (mem_wdata),
+      .mem_wmask       (mem_wmask),
+      .mem_rdata       (mem_rdata),
+      .hold_req        (hold_req),
+      .hold_ack        (hold_ack),
+      .fail_event_valid(fail_event_valid),
+      .fail_event_addr (fail_event_addr),
+      .fail_event_bits (fail_event_bits)
   );
 
 endmodule

@@ -181,6 +181,10 @@ module sram_model #(
     word = mem[a] & WIDTH_MASK;
   endtask
 
+  task automatic poke(input int a, input logic [71:0] word);
+    mem[a] = word & WIDTH_MASK;
+  endtask
+
   function automatic logic [71:0] peek(input int a);
     return mem[a];
   endfunction

@@ -122,6 +122,9 @@ module tb_top #(
   wire  [NP*DW-1:0] mem_rdata;
   wire  [   NP-1:0] hold_req;
   wire  [   NP-1:0] hold_ack;
+  wire  [   NP-1:0] fail_event_valid;
+  wire  [NP*AW-1:0] fail_event_addr;
+  wire  [NP*DW-1:0] fail_event_bits;
 
   // --------------------------------------------------------------------------
   // Design
@@ -129,43 +132,46 @@ module tb_top #(
   ast_mbist #(
       .CLUSTER(CLUSTER)
   ) u_dut (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .por_start  (por_start),
-      .done       (done),
-      .pass       (pass),
-      .psel       (psel),
-      .penable    (penable),
-      .pwrite     (pwrite),
-      .paddr      (paddr),
-      .pwdata     (pwdata),
-      .pstrb      (pstrb),
-      .pprot      (pprot),
-      .prdata     (prdata),
-      .pready     (pready),
-      .pslverr    (pslverr),
-      .tck        (tck),
-      .trst_n     (trst_n),
-      .tdr_sel    (tdr_sel),
-      .tdr_capture(tdr_capture),
-      .tdr_shift  (tdr_shift),
-      .tdr_update (tdr_update),
-      .tdi        (tdi),
-      .tdo        (tdo),
-      .func_req   (func_req),
-      .func_we    (func_we),
-      .func_addr  (func_addr),
-      .func_wdata (func_wdata),
-      .func_wmask (func_wmask),
-      .func_rdata (func_rdata),
-      .mem_req    (mem_req),
-      .mem_we     (mem_we),
-      .mem_addr   (mem_addr),
-      .mem_wdata  (mem_wdata),
-      .mem_wmask  (mem_wmask),
-      .mem_rdata  (mem_rdata),
-      .hold_req   (hold_req),
-      .hold_ack   (hold_ack)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .por_start       (por_start),
+      .done            (done),
+      .pass            (pass),
+      .psel            (psel),
+      .penable         (penable),
+      .pwrite          (pwrite),
+      .paddr           (paddr),
+      .pwdata          (pwdata),
+      .pstrb           (pstrb),
+      .pprot           (pprot),
+      .prdata          (prdata),
+      .pready          (pready),
+      .pslverr         (pslverr),
+      .tck             (tck),
+      .trst_n          (trst_n),
+      .tdr_sel         (tdr_sel),
+      .tdr_capture     (tdr_capture),
+      .tdr_shift       (tdr_shift),
+      .tdr_update      (tdr_update),
+      .tdi             (tdi),
+      .tdo             (tdo),
+      .func_req        (func_req),
+      .func_we         (func_we),
+      .func_addr       (func_addr),
+      .func_wdata      (func_wdata),
+      .func_wmask      (func_wmask),
+      .func_rdata      (func_rdata),
+      .mem_req         (mem_req),
+      .mem_we          (mem_we),
+      .mem_addr        (mem_addr),
+      .mem_wdata       (mem_wdata),
+      .mem_wmask       (mem_wmask),
+      .mem_rdata       (mem_rdata),
+      .hold_req        (hold_req),
+      .hold_ack        (hold_ack),
+      .fail_event_valid(fail_event_valid),
+      .fail_event_addr (fail_event_addr),
+      .fail_event_bits (fail_event_bits)
   );
 
   // --------------------------------------------------------------------------
@@ -216,6 +222,9 @@ module tb_top #(
   } fault_t;
 
   fault_t case_faults        [NP] [$];
+  int     case_word_addr     [NP] [$];
+  logic   [DW-1:0] case_word_value[NP] [$];
+  bit     case_content = 1'b0;
   bit     mem_random = 1'b0;
   int     mem_seed = 1;
   int     random_nonzero = 0;
@@ -343,6 +352,7 @@ module tb_top #(
 
       always @(mem_init_ev) begin
         u_sram.clear(mem_random, mem_seed + p * 7919);
+        foreach (case_word_addr[p][i]) u_sram.poke(case_word_addr[p][i], case_word_value[p][i]);
         for (int i = 0; i < case_faults[p].size(); i++) begin
           u_sram.add_fault(case_faults[p][i].kind, case_faults[p][i].aaddr, case_faults[p][i].abit,
                            case_faults[p][i].aval, case_faults[p][i].vaddr, case_faults[p][i].vbit,
@@ -1614,6 +1624,7 @@ module tb_top #(
     if (keyword == "misr") return "h";
     if (keyword == "counters") return "ddd";
     if (keyword == "iocount") return "dd";
+    if (keyword == "event") return "hhh";
     return "?";
   endfunction
 
@@ -1745,7 +1756,12 @@ module tb_top #(
     fd = $fopen({path, ".case"}, "r");
     if (fd == 0) $fatal(1, "case %s: no stimulus file %s.case", path, path);
     set_acks(ACK_ALWAYS, 0);
-    for (int p = 0; p < NP; p++) case_faults[p].delete();
+    for (int p = 0; p < NP; p++) begin
+      case_faults[p].delete();
+      case_word_addr[p].delete();
+      case_word_value[p].delete();
+    end
+    case_content = 1'b0;
     starts = 0;
     line_number = 0;
     while (!$feof(
@@ -1860,6 +1876,21 @@ module tb_top #(
         end
       end else if (tokens[0] == "check" && tokens.size() == 2 && tokens[1] == "counters") begin
         case_counters = 1'b1;
+      end else if (tokens[0] == "check" && tokens.size() == 2 && tokens[1] == "content") begin
+        case_content = 1'b1;
+      end else if (tokens[0] == "word" && tokens.size() == 4) begin
+        int port;
+        int address;
+        port = parse_number(tokens[1], 1'b1, ok);
+        ok_all &= ok && port < AST_NUM_PORTS;
+        address = parse_number(tokens[2], 1'b1, ok);
+        ok_all &= ok;
+        if (ok_all && address >= port_words(port)) ok_all = 1'b0;
+        if (ok_all) begin
+          case_word_addr[port].push_back(address);
+          case_word_value[port].push_back(DW'(parse_number(tokens[3], 1'b1, ok)));
+          ok_all &= ok;
+        end
       end else if (tokens[0] == "start" && tokens.size() == 2) begin
         ctrl = parse_number(tokens[1], 1'b1, ok);
         ok_all &= ok && ctrl[0];
@@ -1880,6 +1911,8 @@ module tb_top #(
       apb_write_error(reg_offsets[i], reg_values[i], error);
     end
     first_hold = holds.size();
+    clear_events();
+    if (case_content) take_case_content();
     apb_write(AST_REG_CTRL, ctrl);
     forever begin
       apb_read(AST_REG_STATUS, status);
@@ -1904,6 +1937,8 @@ module tb_top #(
       end
     end
     emit_feature_lines(ctrl, status);
+    if ($test$plusargs("events")) check_case_events(path);
+    if (case_content) check_case_content(path);
     if (exp_index != exp_lines.size())
       fail($sformatf(
            "case %s: expected file has %0d more lines from line %0d ('%s')",
@@ -1919,6 +1954,7 @@ module tb_top #(
   `include "tb_top_cover.svh"
   `include "tb_top_xstart.svh"
   `include "tb_top_startcheck.svh"
+  `include "tb_top_events.svh"
 
   // --------------------------------------------------------------------------
   // Test selection

@@ -67,8 +67,8 @@
     logic [DW-1:0] state;
     int            start;
     // The testbench has no automaton order. A fault-free slice gives equal
-    // signatures in any order, so no record is expected; a planted fault is
-    // not predicted and must not be combined with that order.
+    // signatures in any order, so no record is expected here. Faults in that
+    // order are predicted by the reference model in the case tests.
     if (slice_offset(order, size, 0) < 0) begin
       if (stuck_offset >= 0) fail("tr_expect: a planted fault with the automaton order");
       tr_exp_records.delete();
@@ -120,6 +120,42 @@
     content_req++;
     wait (content_ack == content_req);
     words = content_words;
+  endtask
+
+  // content of every port around a case run
+  logic [DW-1:0] case_content_before[NP][$];
+
+  task automatic take_case_content();
+    logic [DW-1:0] words[$];
+    for (int p = 0; p < AST_NUM_PORTS; p++) begin
+      snapshot(p, words);
+      case_content_before[p] = words;
+    end
+  endtask
+
+  task automatic check_case_content(input string path);
+    logic [DW-1:0] words[$];
+    int            changed;
+    int            compared;
+    changed  = 0;
+    compared = 0;
+    for (int p = 0; p < AST_NUM_PORTS; p++) begin
+      snapshot(p, words);
+      check(words.size() == case_content_before[p].size(), $sformatf(
+            "case %s: port %0d content of %0d words, %0d before the run", path, p, words.size(),
+            case_content_before[p].size()));
+      for (int a = 0; a < words.size() && a < case_content_before[p].size(); a++) begin
+        compared++;
+        if (words[a] !== case_content_before[p][a]) begin
+          changed++;
+          if (changed <= 4)
+            fail($sformatf("case %s: port %0d address %0h holds %018h, before the run %018h", path, p,
+                           a, words[a], case_content_before[p][a]));
+        end
+      end
+    end
+    check(compared > 0, $sformatf("case %s: no content compared", path));
+    $display("case %s: %0d words compared after the run, %0d changed", path, compared, changed);
   endtask
 
   task automatic read_misr(output logic [DW-1:0] value);
@@ -213,7 +249,11 @@
       return;
     end
 
-    for (int q = 0; q < NP; q++) case_faults[q].delete();
+    for (int q = 0; q < NP; q++) begin
+      case_faults[q].delete();
+      case_word_addr[q].delete();
+      case_word_value[q].delete();
+    end
     if (stuck) begin
       fault_t fault;
       fault = '{default: 0};

@@ -951,18 +951,26 @@
   endtask
 
   // A TR_BASE write at w, a por_start rise at w + 1 with TRANSPARENT set and
-  // an ABORT held from w + 2. It acts at x = s + 1, before a late grant.
-  task automatic tr_base_pending_abort(input string label, input int base);
+  // an ABORT held from w + 2. It acts at x = s + 1. With hold_ack already high
+  // x is also the grant edge, and the ABORT counts as before the grant. A
+  // grant_delay below 0 keeps hold_ack high.
+  task automatic tr_base_pending_abort(input string label, input int base, input int grant_delay);
     logic [31:0] value;
     logic [31:0] status;
+    logic [31:0] untested;
     int          written;
     int          done_before;
     int          lg;
     int          x;
     bit          seen;
-    lg           = group_lat(port_group(0));
-    ack_mode[0]  = ACK_DELAY;
-    ack_delay[0] = 20;
+    bit          grant_at_x;
+    lg = group_lat(port_group(0));
+    if (grant_delay < 0) begin
+      ack_mode[0] = ACK_ALWAYS;
+    end else begin
+      ack_mode[0]  = ACK_DELAY;
+      ack_delay[0] = grant_delay;
+    end
     apb_write(AST_REG_CTRL, 32'h40);
     tr_ops_clear();
     done_before = done_rise_count;
@@ -979,24 +987,36 @@
     abort_x   = -1;
     if (!seen) return;
     @(posedge clk);
-    $display("%s: write at %0d, hold %0d release %0d, expected %0d and %0d", label, written,
-             holds[$].h, holds[$].r, written + 3, x + lg + 4);
+    // the pins show a grant at x only when hold_ack was already high
+    grant_at_x = holds[$].granted && holds[$].g == x;
+    $display("%s: write at %0d, hold %0d grant %0d release %0d, expected %0d, %s and %0d", label,
+             written, holds[$].h, holds[$].g, holds[$].r, written + 3,
+             grant_delay < 0 ? "x" : "none", x + lg + 4);
     check(
-        holds[$].h == written + 3 && !holds[$].granted && holds[$].r == x + lg + 4 &&
-            tr_op_count == 0,
+        holds[$].h == written + 3 && holds[$].r == x + lg + 4 && tr_op_count == 0 &&
+            (grant_delay < 0 ? grant_at_x : !holds[$].granted),
         $sformatf(
-        "%s: hold %0d, granted %0d, release %0d and %0d memory ops, expected hold %0d, release %0d",
+        "%s: hold %0d, granted %0d at %0d, release %0d and %0d memory ops, expected hold %0d, %s, release %0d",
         label,
         holds[$].h,
         holds[$].granted,
+        holds[$].g,
         holds[$].r,
         tr_op_count,
         written + 3,
+        grant_delay < 0 ? "grant at x" : "no grant",
         x + lg + 4
         ));
     apb_read(AST_REG_STATUS, status);
     check(st_done(status) && status[6] && !st_pass(status) && !st_busy(status) && st_err(status
           ) == 0, $sformatf("%s: STATUS %08h, expected DONE and ABORTED", label, status));
+    check(done === 1'b1 && pass === 1'b0, $sformatf("%s: done %b pass %b pins", label, done, pass));
+    apb_read(AST_REG_TR_STATUS, value);
+    check(value == 32'h0, $sformatf(
+          "%s: TR_STATUS %08h, expected ABORT_HELD and MISMATCH 0 for an ABORT before the grant",
+          label, value));
+    apb_read(AST_REG_UNTESTED, untested);
+    $display("%s: STATUS %08h TR_STATUS %08h UNTESTED %08h", label, status, value, untested);
     apb_read(AST_REG_TR_BASE, value);
     check(value == base, $sformatf(
           "%s: TR_BASE %0h, expected it unchanged at %0h", label, value, base));
@@ -1057,7 +1077,8 @@
     exp_timeout = 30;
     tr_base_ungranted("grant timeout", 16, 1'b0);
     exp_timeout = 0;
-    tr_base_pending_abort("ABORT held by a pending start", 16);
+    tr_base_pending_abort("ABORT held by a pending start, late grant", 16, 20);
+    tr_base_pending_abort("ABORT held by a pending start, hold_ack already high", 16, -1);
     set_acks(ACK_ALWAYS, 0);
     repeat (2) @(posedge clk);
     tr_base_run("S 16 after the ungranted runs", 16, 16, 32);

@@ -15,10 +15,10 @@
     if (xstart_watch) begin
       xstart_cycles++;
       check(!$isunknown(
-            {done, pass, hold_req, mem_req, mem_we, pready, pslverr, tdo}
+            {done, pass, hold_req, mem_req, mem_we, pready, pslverr, tdo, fail_event_valid}
             ), $sformatf(
-            "unknown control output: done %b pass %b hold_req %b mem_req %b mem_we %b pready %b pslverr %b tdo %b",
-            done, pass, hold_req, mem_req, mem_we, pready, pslverr, tdo));
+            "unknown control output: done %b pass %b hold_req %b mem_req %b mem_we %b pready %b pslverr %b tdo %b fail_event_valid %b",
+            done, pass, hold_req, mem_req, mem_we, pready, pslverr, tdo, fail_event_valid));
     end
   end
 

@@ -296,3 +296,32 @@ TOP_ARGS_abort_states        =  +test=abort_states
 TOP_TESTS                    += pop_meet
 TOP_CLUSTER_pop_meet         =  0
 TOP_ARGS_pop_meet            =  +test=pop_meet
+
+# fail event port: every event of a case against the model's log of every failing read
+TOP_TESTS                    += events_stuckcol_normal
+TOP_CLUSTER_events_stuckcol_normal = 0
+TOP_ARGS_events_stuckcol_normal =  +case=dv/tests/cases/a4_stuckcol_normal +events
+
+TOP_TESTS                    += events_stuckcol_stop
+TOP_CLUSTER_events_stuckcol_stop = 0
+TOP_ARGS_events_stuckcol_stop =  +case=dv/tests/cases/a4_stuckcol_stop +events
+
+TOP_TESTS                    += events_stuckcol_rerun
+TOP_CLUSTER_events_stuckcol_rerun = 0
+TOP_ARGS_events_stuckcol_rerun =  +case=dv/tests/cases/a4_stuckcol_rerun +events
+
+TOP_TESTS                    += events_allports_stop
+TOP_CLUSTER_events_allports_stop = 4
+TOP_ARGS_events_allports_stop =  +case=dv/tests/cases/mix8_allports_stop +events
+
+TOP_TESTS                    += events_mixed_rerun
+TOP_CLUSTER_events_mixed_rerun = 6
+TOP_ARGS_events_mixed_rerun  =  +case=dv/tests/cases/g2_stuckcol_rerun +events
+
+TOP_TESTS                    += events_final_read_stop
+TOP_CLUSTER_events_final_read_stop = 3
+TOP_ARGS_events_final_read_stop =  +case=dv/tests/cases/l3_final_read_stop +events
+
+TOP_TESTS                    += events_transparent
+TOP_CLUSTER_events_transparent = 1
+TOP_ARGS_events_transparent  =  +case=dv/tests/cases/a6_tr_saf0 +events

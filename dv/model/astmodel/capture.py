@@ -33,6 +33,9 @@ class Record:
             f"{self.loop0} {self.loop1} {self.op_number:x}"
         )
 
+    def event_line(self):
+        return f"event {self.port:x} {self.address:x} {self.bits:018x}"
+
 
 class FailFifo:
     """Fail FIFO as seen by a testbench that never pops while ops issue."""

@@ -36,9 +36,13 @@ class Case:
     start: int = 1
     comments: list = field(default_factory=list)
     checks: list = field(default_factory=list)     # extra result lines: counters
+    words: dict = field(default_factory=dict)          # port -> {address: content before the run}
 
     def add_fault(self, port, fault):
         self.faults.setdefault(port, []).append(fault)
+
+    def add_word(self, port, address, value):
+        self.words.setdefault(port, {})[address] = value
 
     def text(self):
         lines = [f"# {comment}" for comment in self.comments]
@@ -48,6 +52,9 @@ class Case:
         for port in sorted(self.faults):
             for fault in self.faults[port]:
                 lines.append(f"fault {port:x} {fault_text(fault)}")
+        for port in sorted(self.words):
+            for address, value in sorted(self.words[port].items()):
+                lines.append(f"word {port:x} {address:x} {value:x}")
         for port in sorted(self.grants):
             grant = self.grants[port]
             lines.append(f"grant {port:x} {grant if isinstance(grant, str) else int(grant)}")
@@ -132,7 +139,9 @@ def parse_case(text):
         elif directive == "grant":
             value = arguments[1]
             case.grants[int(arguments[0], 16)] = value if value in (GRANT_ALWAYS, GRANT_NEVER) else int(value)
-        elif directive == "check" and arguments == ["counters"]:
+        elif directive == "word":
+            case.add_word(int(arguments[0], 16), int(arguments[1], 16), int(arguments[2], 16))
+        elif directive == "check" and arguments in (["counters"], ["content"]):
             case.checks.append(arguments[0])
         elif directive == "start":
             case.start = int(arguments[0], 16)
@@ -207,6 +216,15 @@ class RunResult:
     error: int
     cycles: dict
     passes: int
+    # every failing read of every pass, in the order of the fail event port
+    events: list = field(default_factory=list)
+
+
+def make_sram(case, port):
+    sram = Sram(port.words, port.width, case.faults.get(port.number, ()), cmux=port.cmux)
+    for address, value in sorted(case.words.get(port.number, {}).items()):
+        sram.load(address, value)
+    return sram
 
 
 def _grant_in_time(grant, timeout):
@@ -237,14 +255,17 @@ def run(case, fifo_depth=FIFO_DEPTH):
     if registers.transparent:
         return run_transparent_case(case, cluster, registers)
 
-    srams = {
-        port.number: Sram(port.words, port.width, case.faults.get(port.number, ()), cmux=port.cmux)
-        for port in cluster.ports
-    }
+    srams = {port.number: make_sram(case, port) for port in cluster.ports}
     mode = registers.mode
     fifo = FailFifo(fifo_depth)
     counters = Counters(registers.io_select)
     records = []
+    events = []
+
+    def observe(record, outcome, mode, element, column_bits):
+        events.append(record)
+        counters.observe(record, outcome, mode, element, column_bits)
+
     fail_seen = False
     untested = 0
     cycles = {}
@@ -267,7 +288,7 @@ def run(case, fifo_depth=FIFO_DEPTH):
             for port in group.ports:
                 srams[port.number].pass_start()
             counters.pass_start()
-            result = run_pass(stream, group, srams, registers, fifo, mode, counters.observe)
+            result = run_pass(stream, group, srams, registers, fifo, mode, observe)
             passes += 1
             fail_seen |= result.fail_seen
             # A stop record stops the pass even when every op was already
@@ -295,7 +316,7 @@ def run(case, fifo_depth=FIFO_DEPTH):
             lines.append(f"cycles {number} {cycles[number]}")
     if "counters" in case.checks:
         lines += counters.lines(len(cluster.ports))
-    return RunResult(lines, records, passed, untested, int(fifo.overflow), 0, cycles, passes)
+    return RunResult(lines, records, passed, untested, int(fifo.overflow), 0, cycles, passes, events)
 
 
 def run_file(path):
@@ -314,7 +335,7 @@ def run_transparent_case(case, cluster, registers):
     if case.grants.get(port.number, GRANT_ALWAYS) != GRANT_ALWAYS:
         raise ValueError("transparent cases are modelled with an immediate grant only")
     group_latency = max(item.latency for item in cluster.ports if item.group == port.group)
-    sram = Sram(port.words, port.width, case.faults.get(port.number, ()), cmux=port.cmux)
+    sram = make_sram(case, port)
     result = run_transparent(registers, cluster, sram, group_latency)
     lines = transparent_lines(result, port.group)
     passed = int(not result.mismatch)

@@ -6,6 +6,7 @@ from dataclasses import dataclass
 import numpy as np
 
 from .config import DATA_BITS
+from .data import int_to_bits
 
 
 @dataclass(frozen=True)
@@ -49,6 +50,13 @@ class Sram:
         self.last_write = {}
         self.pass_number = 0
         self.pass_last_cycle = {}
+        self._apply_static()
+
+    def load(self, address, value):
+        """Content before the run, with the static faults applied again."""
+        if not 0 <= address < self.words:
+            raise ValueError(f"word address {address:x} outside {self.words} words")
+        self.cells[address] = int_to_bits(value & ((1 << self.width) - 1))
         self._apply_static()
 
     # ------------------------------------------------------------------------
