@@ -198,8 +198,9 @@ psn-test:
 # Mutants
 # ----------------------------------------------------------------------------
 # Units whose rows run in CI, each added once its own tests pass
-PSN_MUTANT_CI_UNITS ?= ingress root_regs egress node field scan_host repair_host bira bira_sub \
-                       fuse fuse_unpack fuse_inject fuse_pgm psn
+PSN_MUTANT_CI_UNITS ?= psn_ingress psn_root_regs psn_egress psn_node psn_field psn_scan_host \
+                       psn_repair_host psn_bira psn_bira_sub psn_fuse psn_fuse_unpack psn_fuse_inject \
+                       psn_fuse_pgm psn reset_sync
 
 .PHONY: mutants-psn mutants-psn-ci
 mutants-psn: psn-present

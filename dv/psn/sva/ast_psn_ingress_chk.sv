@@ -101,16 +101,16 @@ module ast_psn_ingress_chk #(
   // Acceptance
   // ==========================================================================
   a_pin_word_taken :
-  assert property (!load_active && in_valid |=> valid_is && !fuse_is && data_is == $past(in_data));
+  assert property (rst_n && !load_active && in_valid |=> valid_is && !fuse_is && data_is == $past(in_data));
 
   a_pin_word_dropped :
-  assert property (load_active && in_valid && !inj_valid |=> !valid_is);
+  assert property (rst_n && load_active && in_valid && !inj_valid |=> !valid_is);
 
   a_drop_flagged :
-  assert property (load_active && in_valid |=> err_drop);
+  assert property (rst_n && load_active && in_valid |=> err_drop);
 
   a_injected_word_taken :
-  assert property (load_active && inj_valid |=> valid_is && fuse_is && data_is == $past(inj_data));
+  assert property (rst_n && load_active && inj_valid |=> valid_is && fuse_is && data_is == $past(inj_data));
 
   a_no_word :
   assert property (!(load_active ? inj_valid : in_valid) |=> !valid_is);
