@@ -23,6 +23,7 @@ module ast_psn_bira #(
 );
 
   `include "ast_psn_defs.vh"
+  `include "ast_psn_cfg_fn.vh"
 
   // ==========================================================================
   // Geometry
@@ -34,6 +35,15 @@ module ast_psn_bira #(
   localparam integer IO_BASE = ROWS * ROW_FIELD_W;
   localparam integer REP_W = ROWS * ROW_FIELD_W + COLS * IO_FIELD_W;
   localparam integer SPARE_CNT_W = 3;
+
+  // lowest failing bits kept for the analysis, and their tally as a
+  // thermometer of at least 1 to CANDIDATES + 1 bits
+  localparam integer CANDIDATES = 4;
+  localparam integer TALLY_W = CANDIDATES + 1;
+  localparam integer LIST_W = CANDIDATES * IO_W;
+  localparam integer LEVELS = (WIDTH > 1) ? ast_psn_clog2(WIDTH) : 1;
+  localparam integer LEAVES = 1 << LEVELS;
+  localparam integer NODES = 2 * LEAVES;
 
   // token orders, as TOKENS-bit values with COLS ones in ascending order
   function integer ones_in;
@@ -97,11 +107,9 @@ module ast_psn_bira #(
   wire [SLOTS*ROW_W-1:0] pre_row_addr;
   wire [SLOTS-1:0] pre_io_valid;
   wire [SLOTS*IO_W-1:0] pre_io_index;
-  wire [SLOTS*WIDTH-1:0] pre_io_mask;
   wire [REP_W-1:0] pre_word;
 
   genvar slot;
-  genvar io_bit;
 
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_pre_row
@@ -123,19 +131,104 @@ module ast_psn_bira #(
         wire [IO_W-1:0] index = repair_word[IO_BASE+slot*IO_FIELD_W+1+:IO_W];
         assign pre_io_valid[slot] = enable;
         assign pre_io_index[slot*IO_W+:IO_W] = enable ? index : {IO_W{1'b0}};
-        for (io_bit = 0; io_bit < WIDTH; io_bit = io_bit + 1) begin : g_mask
-          assign pre_io_mask[slot*WIDTH+io_bit] = enable && (index == io_bit);
-        end
         assign pre_word[IO_BASE+slot*IO_FIELD_W+:IO_FIELD_W] = {
           pre_io_index[slot*IO_W+:IO_W], enable
         };
       end else begin : g_none
         assign pre_io_valid[slot] = 1'b0;
         assign pre_io_index[slot*IO_W+:IO_W] = {IO_W{1'b0}};
-        assign pre_io_mask[slot*WIDTH+:WIDTH] = {WIDTH{1'b0}};
       end
     end
   endgenerate
+
+  // ==========================================================================
+  // Lowest failing bits
+  // ==========================================================================
+  // A tree over the word merges the lists of its halves. A node keeps the
+  // first CANDIDATES indices of the lower half and fills the rest from the
+  // upper half by the lower tally, so every level is a small AND-OR and the
+  // indices come out without a search over the word.
+  reg [NODES*TALLY_W-1:0] tally;
+  reg [NODES*LIST_W-1:0] list;
+  reg [TALLY_W:0] lower_tally;
+  reg [TALLY_W:0] upper_tally;
+  reg [TALLY_W-1:0] merged_tally;
+  reg [LIST_W-1:0] merged_list;
+  integer leaf;
+  integer branch;
+  integer rank;
+  integer split;
+
+  always @(*) begin
+    tally = {(NODES * TALLY_W) {1'b0}};
+    list  = {(NODES * LIST_W) {1'b0}};
+
+    // leaves
+    for (leaf = 0; leaf < LEAVES; leaf = leaf + 1) begin
+      if (leaf < WIDTH) begin
+        if (event_bits_es[leaf]) begin
+          tally[(LEAVES+leaf)*TALLY_W] = 1'b1;
+          list[(LEAVES+leaf)*LIST_W+:IO_W] = leaf[IO_W-1:0];
+        end
+      end
+    end
+
+    // merge, lower half first
+    for (branch = LEAVES - 1; branch >= 1; branch = branch - 1) begin
+      lower_tally = {tally[(2*branch)*TALLY_W+:TALLY_W], 1'b1};
+      upper_tally = {tally[(2*branch+1)*TALLY_W+:TALLY_W], 1'b1};
+
+      for (rank = 1; rank <= TALLY_W; rank = rank + 1) begin
+        merged_tally[rank-1] = 1'b0;
+        for (split = 0; split <= rank; split = split + 1) begin
+          merged_tally[rank-1] = merged_tally[rank-1] |
+              (lower_tally[split] & upper_tally[rank-split]);
+        end
+      end
+
+      for (rank = 0; rank < CANDIDATES; rank = rank + 1) begin
+        merged_list[rank*IO_W+:IO_W] = {IO_W{lower_tally[rank+1]}} &
+            list[(2*branch)*LIST_W+rank*IO_W+:IO_W];
+        for (split = 0; split <= rank; split = split + 1) begin
+          merged_list[rank*IO_W+:IO_W] = merged_list[rank*IO_W+:IO_W] |
+              ({IO_W{lower_tally[split] & !lower_tally[split+1]}} &
+               list[(2*branch+1)*LIST_W+(rank-split)*IO_W+:IO_W]);
+        end
+      end
+
+      tally[branch*TALLY_W+:TALLY_W] = merged_tally;
+      list[branch*LIST_W+:LIST_W] = merged_list;
+    end
+  end
+
+  // ==========================================================================
+  // Candidate stage
+  // ==========================================================================
+  // CLEAR drops the event entering this stage, so every event taken before
+  // the CLEAR cycle is gone from the analysis.
+  reg event_valid_cs;
+  reg [ROW_W-1:0] event_row_cs;
+  reg [CANDIDATES-1:0] candidate_valid_cs;
+  reg [LIST_W-1:0] candidate_index_cs;
+  reg candidate_many_cs;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_valid_cs     <= 1'b0;
+      event_row_cs       <= {ROW_W{1'b0}};
+      candidate_valid_cs <= {CANDIDATES{1'b0}};
+      candidate_index_cs <= {LIST_W{1'b0}};
+      candidate_many_cs  <= 1'b0;
+    end else begin
+      event_valid_cs <= event_valid_es && !clear;
+      if (event_valid_es) begin
+        event_row_cs       <= event_row_es;
+        candidate_valid_cs <= tally[TALLY_W+:CANDIDATES];
+        candidate_index_cs <= list[LIST_W+:LIST_W];
+        candidate_many_cs  <= tally[TALLY_W+CANDIDATES];
+      end
+    end
+  end
 
   // ==========================================================================
   // Sub-analyzers
@@ -161,26 +254,26 @@ module ast_psn_bira #(
           .COLS (COLS),
           .ROW_W(ROW_W),
           .IO_W (IO_W),
-          .WIDTH(WIDTH),
           .ORDER(order_of(sub))
       ) u_sub (
-          .clk           (clk),
-          .rst_n         (rst_n),
-          .clear         (clear),
-          .pre_row_valid (pre_row_valid),
-          .pre_row_addr  (pre_row_addr),
-          .pre_io_valid  (pre_io_valid),
-          .pre_io_index  (pre_io_index),
-          .pre_io_mask   (pre_io_mask),
-          .event_valid_es(event_valid_es),
-          .event_row_es  (event_row_es),
-          .event_bits_es (event_bits_es),
-          .alive_as      (sub_alive[sub]),
-          .spares_as     (sub_spares[sub*SPARE_CNT_W+:SPARE_CNT_W]),
-          .row_valid_as  (row_valid),
-          .row_addr_as   (row_addr),
-          .io_valid_as   (io_valid),
-          .io_index_as   (io_index)
+          .clk               (clk),
+          .rst_n             (rst_n),
+          .clear             (clear),
+          .pre_row_valid     (pre_row_valid),
+          .pre_row_addr      (pre_row_addr),
+          .pre_io_valid      (pre_io_valid),
+          .pre_io_index      (pre_io_index),
+          .event_valid_cs    (event_valid_cs),
+          .event_row_cs      (event_row_cs),
+          .candidate_valid_cs(candidate_valid_cs),
+          .candidate_index_cs(candidate_index_cs),
+          .candidate_many_cs (candidate_many_cs),
+          .alive_as          (sub_alive[sub]),
+          .spares_as         (sub_spares[sub*SPARE_CNT_W+:SPARE_CNT_W]),
+          .row_valid_as      (row_valid),
+          .row_addr_as       (row_addr),
+          .io_valid_as       (io_valid),
+          .io_index_as       (io_index)
       );
 
       for (slot = 0; slot < ROWS; slot = slot + 1) begin : g_row_field

@@ -7,7 +7,6 @@ module ast_psn_bira_sub #(
     parameter integer COLS  = 1,
     parameter integer ROW_W = 1,
     parameter integer IO_W  = 1,
-    parameter integer WIDTH = 1,
     parameter integer ORDER = 0
 ) (
     clk,
@@ -17,10 +16,11 @@ module ast_psn_bira_sub #(
     pre_row_addr,
     pre_io_valid,
     pre_io_index,
-    pre_io_mask,
-    event_valid_es,
-    event_row_es,
-    event_bits_es,
+    event_valid_cs,
+    event_row_cs,
+    candidate_valid_cs,
+    candidate_index_cs,
+    candidate_many_cs,
     alive_as,
     spares_as,
     row_valid_as,
@@ -30,15 +30,14 @@ module ast_psn_bira_sub #(
 );
 
   `include "ast_psn_defs.vh"
-  `include "ast_psn_cfg_fn.vh"
 
   localparam integer SLOTS = AST_PSN_SPARES;
   localparam integer TOKENS = ROWS + COLS;
   localparam integer POS_W = 3;
   localparam integer SPARE_CNT_W = 3;
+  localparam integer CANDIDATES = 4;
   localparam [1:0] ROW_SPARES = ROWS[1:0];
   localparam [1:0] IO_SPARES = COLS[1:0];
-  localparam integer LEVELS = ast_psn_clog2(WIDTH);
 
   // token walk result fields
   localparam integer WALK_POS_LSB = 0;
@@ -59,10 +58,11 @@ module ast_psn_bira_sub #(
   input wire [SLOTS*ROW_W-1:0] pre_row_addr;
   input wire [SLOTS-1:0] pre_io_valid;
   input wire [SLOTS*IO_W-1:0] pre_io_index;
-  input wire [SLOTS*WIDTH-1:0] pre_io_mask;
-  input wire event_valid_es;
-  input wire [ROW_W-1:0] event_row_es;
-  input wire [WIDTH-1:0] event_bits_es;
+  input wire event_valid_cs;
+  input wire [ROW_W-1:0] event_row_cs;
+  input wire [CANDIDATES-1:0] candidate_valid_cs;
+  input wire [CANDIDATES*IO_W-1:0] candidate_index_cs;
+  input wire candidate_many_cs;
   output wire alive_as;
   output wire [SPARE_CNT_W-1:0] spares_as;
   output wire [SLOTS-1:0] row_valid_as;
@@ -118,17 +118,6 @@ module ast_psn_bira_sub #(
     end
   endfunction
 
-  function [IO_W-1:0] onehot_index;
-    input [WIDTH-1:0] onehot;
-    integer bit_index;
-    begin
-      onehot_index = {IO_W{1'b0}};
-      for (bit_index = 0; bit_index < WIDTH; bit_index = bit_index + 1) begin
-        if (onehot[bit_index]) onehot_index = onehot_index | bit_index[IO_W-1:0];
-      end
-    end
-  endfunction
-
   // ==========================================================================
   // State
   // ==========================================================================
@@ -137,7 +126,6 @@ module ast_psn_bira_sub #(
   reg [SLOTS-1:0] row_valid_q;
   reg [SLOTS*ROW_W-1:0] row_addr_q;
   reg [SLOTS-1:0] io_valid_q;
-  reg [SLOTS*WIDTH-1:0] io_mask_q;
   reg [SLOTS*IO_W-1:0] io_index_q;
 
   wire [1:0] rows_used = {1'b0, row_valid_q[0]} + {1'b0, row_valid_q[1]};
@@ -148,59 +136,39 @@ module ast_psn_bira_sub #(
   // ==========================================================================
   // Row and IO cover
   // ==========================================================================
-  wire row_hit = (row_valid_q[0] && row_addr_q[0+:ROW_W] == event_row_es) ||
-      (row_valid_q[1] && row_addr_q[ROW_W+:ROW_W] == event_row_es);
+  wire row_hit = (row_valid_q[0] && row_addr_q[0+:ROW_W] == event_row_cs) ||
+      (row_valid_q[1] && row_addr_q[ROW_W+:ROW_W] == event_row_cs);
 
-  wire [WIDTH-1:0] uncovered = event_bits_es & ~io_mask_q[0+:WIDTH] & ~io_mask_q[WIDTH+:WIDTH];
+  // Two allocated IOs cover at most two candidates, so the lowest uncovered
+  // bit is among the first three and the second among the first four.
+  reg [CANDIDATES-1:0] open;
+  integer rank;
+
+  always @(*) begin
+    for (rank = 0; rank < CANDIDATES; rank = rank + 1) begin
+      open[rank] = candidate_valid_cs[rank] &&
+          !(io_valid_q[0] && io_index_q[0+:IO_W] == candidate_index_cs[rank*IO_W+:IO_W]) &&
+          !(io_valid_q[1] && io_index_q[IO_W+:IO_W] == candidate_index_cs[rank*IO_W+:IO_W]);
+    end
+  end
+
+  wire [IO_W-1:0] index0 = candidate_index_cs[0*IO_W+:IO_W];
+  wire [IO_W-1:0] index1 = candidate_index_cs[1*IO_W+:IO_W];
+  wire [IO_W-1:0] index2 = candidate_index_cs[2*IO_W+:IO_W];
+  wire [IO_W-1:0] index3 = candidate_index_cs[3*IO_W+:IO_W];
+
+  wire any_bit = |open;
+  wire two_bits = (open[0] && (open[1] || open[2] || open[3])) ||
+      (open[1] && (open[2] || open[3])) || (open[2] && open[3]);
+  wire many_bits = candidate_many_cs || (open[0] && open[1] && (open[2] || open[3])) ||
+      ((open[0] || open[1]) && open[2] && open[3]);
 
   // ==========================================================================
   // Lowest and second-lowest uncovered bit
   // ==========================================================================
-  // A log-depth prefix of saturating counts, so the two lowest bits and the
-  // three-or-more flag come out of one pass over the word.
-  reg [WIDTH-1:0] one_scan;
-  reg [WIDTH-1:0] two_scan;
-  integer level;
-  integer bit_pos;
-
-  always @(*) begin
-    one_scan = uncovered;
-    two_scan = {WIDTH{1'b0}};
-    for (level = 0; level < LEVELS; level = level + 1) begin
-      for (bit_pos = WIDTH - 1; bit_pos >= 0; bit_pos = bit_pos - 1) begin
-        if (bit_pos >= (1 << level)) begin
-          two_scan[bit_pos] = two_scan[bit_pos] | two_scan[bit_pos-(1<<level)] |
-              (one_scan[bit_pos] & one_scan[bit_pos-(1<<level)]);
-          one_scan[bit_pos] = one_scan[bit_pos] | one_scan[bit_pos-(1<<level)];
-        end
-      end
-    end
-  end
-
-  wire [WIDTH-1:0] lowest;
-  wire [WIDTH-1:0] second;
-  wire [WIDTH-1:0] below_one;
-  wire [WIDTH-1:0] below_two;
-
-  generate
-    if (WIDTH > 1) begin : g_below
-      assign below_one = {one_scan[WIDTH-2:0], 1'b0};
-      assign below_two = {two_scan[WIDTH-2:0], 1'b0};
-    end else begin : g_single
-      assign below_one = 1'b0;
-      assign below_two = 1'b0;
-    end
-  endgenerate
-
-  assign lowest = uncovered & ~below_one;
-  assign second = uncovered & below_one & ~below_two;
-
-  wire any_bit = |uncovered;
-  wire two_bits = |second;
-  wire many_bits = |(uncovered & below_two);
-
-  wire [IO_W-1:0] lowest_index = onehot_index(lowest);
-  wire [IO_W-1:0] second_index = onehot_index(second);
+  wire [IO_W-1:0] lowest_index = open[0] ? index0 : open[1] ? index1 : index2;
+  wire [IO_W-1:0] second_index = open[0] ? (open[1] ? index1 : open[2] ? index2 : index3) :
+      open[1] ? (open[2] ? index2 : index3) : index3;
 
   // ==========================================================================
   // Decision
@@ -213,7 +181,7 @@ module ast_psn_bira_sub #(
 
   wire [WALK_W-1:0] walk = many_bits ? walk_many : two_bits ? walk_two : walk_one;
 
-  wire act = event_valid_es && !failed_q && !row_hit && any_bit;
+  wire act = event_valid_cs && !failed_q && !row_hit && any_bit;
   wire walk_fail = walk[WALK_FAIL_BIT];
   wire walk_row = walk[WALK_ROW_BIT];
   wire [1:0] walk_ios = walk[WALK_IOS_LSB+:2];
@@ -237,7 +205,6 @@ module ast_psn_bira_sub #(
       row_valid_q <= {SLOTS{1'b0}};
       row_addr_q  <= {(SLOTS * ROW_W) {1'b0}};
       io_valid_q  <= {SLOTS{1'b0}};
-      io_mask_q   <= {(SLOTS * WIDTH) {1'b0}};
       io_index_q  <= {(SLOTS * IO_W) {1'b0}};
     end else if (clear) begin
       failed_q    <= 1'b0;
@@ -245,7 +212,6 @@ module ast_psn_bira_sub #(
       row_valid_q <= pre_row_valid;
       row_addr_q  <= pre_row_addr;
       io_valid_q  <= pre_io_valid;
-      io_mask_q   <= pre_io_mask;
       io_index_q  <= pre_io_index;
     end else if (act && walk_fail) begin
       failed_q <= 1'b1;
@@ -254,26 +220,23 @@ module ast_psn_bira_sub #(
 
       if (row_to_slot0) begin
         row_valid_q[0] <= 1'b1;
-        row_addr_q[0+:ROW_W] <= event_row_es;
+        row_addr_q[0+:ROW_W] <= event_row_cs;
       end
       if (row_to_slot1) begin
         row_valid_q[1] <= 1'b1;
-        row_addr_q[ROW_W+:ROW_W] <= event_row_es;
+        row_addr_q[ROW_W+:ROW_W] <= event_row_cs;
       end
 
       if (io0_lowest) begin
         io_valid_q[0] <= 1'b1;
-        io_mask_q[0+:WIDTH] <= lowest;
         io_index_q[0+:IO_W] <= lowest_index;
       end
       if (io1_lowest) begin
         io_valid_q[1] <= 1'b1;
-        io_mask_q[WIDTH+:WIDTH] <= lowest;
         io_index_q[IO_W+:IO_W] <= lowest_index;
       end
       if (io1_second) begin
         io_valid_q[1] <= 1'b1;
-        io_mask_q[WIDTH+:WIDTH] <= second;
         io_index_q[IO_W+:IO_W] <= second_index;
       end
     end

@@ -178,7 +178,10 @@ module ast_psn_repair_host (
   // Event count and clean flag
   // ==========================================================================
   // These follow the analyzer one stage behind, so they change with the
-  // solution. CLEAR drops the events still in the two stages.
+  // solution. CLEAR drops the events still in the candidate and analysis
+  // stages.
+  reg event_valid_cs;
+  reg event_failing_cs;
   reg event_valid_as;
   reg event_failing_as;
   reg clean_ss;
@@ -186,18 +189,24 @@ module ast_psn_repair_host (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      event_valid_cs   <= 1'b0;
+      event_failing_cs <= 1'b0;
       event_valid_as   <= 1'b0;
       event_failing_as <= 1'b0;
       clean_ss         <= 1'b1;
       count_ss         <= {AST_PSN_EVENT_COUNT_W{1'b0}};
     end else if (cmd_clear) begin
+      event_valid_cs   <= 1'b0;
+      event_failing_cs <= 1'b0;
       event_valid_as   <= 1'b0;
       event_failing_as <= 1'b0;
       clean_ss         <= 1'b1;
       count_ss         <= {AST_PSN_EVENT_COUNT_W{1'b0}};
     end else begin
-      event_valid_as   <= event_valid_es;
-      event_failing_as <= event_valid_es && (|event_bits_es);
+      event_valid_cs   <= event_valid_es;
+      event_failing_cs <= event_valid_es && (|event_bits_es);
+      event_valid_as   <= event_valid_cs;
+      event_failing_as <= event_failing_cs;
       if (event_failing_as) clean_ss <= 1'b0;
       if (event_valid_as && count_ss != COUNT_MAX) count_ss <= count_ss + 1'b1;
     end

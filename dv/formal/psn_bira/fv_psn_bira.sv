@@ -67,6 +67,45 @@ module fv_psn_bira #(
   always @(*) assume (rst_n == started);
 
   // ==========================================================================
+  // Candidate stage
+  // ==========================================================================
+  // The event waits here one cycle before the analysis, and CLEAR drops it.
+  reg fv_valid_cs;
+  reg [ROW_W-1:0] fv_row_cs;
+  reg [WIDTH-1:0] fv_bits_cs;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fv_valid_cs <= 1'b0;
+      fv_row_cs   <= {ROW_W{1'b0}};
+      fv_bits_cs  <= {WIDTH{1'b0}};
+    end else begin
+      fv_valid_cs <= event_valid_es && !clear;
+      fv_row_cs   <= event_row_es;
+      fv_bits_cs  <= event_bits_es;
+    end
+  end
+
+  // failing bits in order, every one a candidate in a four-bit word
+  reg [3:0] fv_cand_valid;
+  reg [4*IO_W-1:0] fv_cand_index;
+  integer io_bit;
+  integer found;
+
+  always @(*) begin
+    fv_cand_valid = 4'd0;
+    fv_cand_index = {(4 * IO_W) {1'b0}};
+    found = 0;
+    for (io_bit = 0; io_bit < WIDTH; io_bit = io_bit + 1) begin
+      if (fv_bits_cs[io_bit]) begin
+        fv_cand_valid[found] = 1'b1;
+        fv_cand_index[found*IO_W+:IO_W] = io_bit[IO_W-1:0];
+        found = found + 1;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Fail map since CLEAR
   // ==========================================================================
   // Cell r * WIDTH + b is row r, IO b. The map follows the analysis stage and
@@ -121,8 +160,8 @@ module fv_psn_bira #(
       pre_row_slots <= word_row_slots;
       pre_io_slots  <= word_io_slots;
     end else begin
-      if (event_valid_es)
-        map_as <= map_as | ({{(CELLS - WIDTH) {1'b0}}, event_bits_es} << (event_row_es * WIDTH));
+      if (fv_valid_cs)
+        map_as <= map_as | ({{(CELLS - WIDTH) {1'b0}}, fv_bits_cs} << (fv_row_cs * WIDTH));
       map_ss <= map_as;
     end
   end
@@ -205,7 +244,7 @@ module fv_psn_bira #(
   // ==========================================================================
   // These make the cover of the map inductive, so the prove tasks need no
   // bound. Each live sub-analyzer covers the map and holds the preloaded
-  // spares, its IO masks decode its IO indices and empty slots are zero.
+  // spares, and its empty slots are zero.
   localparam integer SUBS = (ROWS == 2 && COLS == 2) ? 6 :
       (ROWS + COLS == 3) ? 3 : (ROWS == 1 && COLS == 1) ? 2 : 1;
   localparam integer TOKENS = ROWS + COLS;
@@ -219,26 +258,22 @@ module fv_psn_bira #(
       wire [1:0] row_valid = u_bira.g_sub[sub].u_sub.row_valid_q;
       wire [2*ROW_W-1:0] row_addr = u_bira.g_sub[sub].u_sub.row_addr_q;
       wire [1:0] io_valid = u_bira.g_sub[sub].u_sub.io_valid_q;
-      wire [2*WIDTH-1:0] io_mask = u_bira.g_sub[sub].u_sub.io_mask_q;
       wire [2*IO_W-1:0] io_index = u_bira.g_sub[sub].u_sub.io_index_q;
 
       reg [MEM_ROWS-1:0] rows;
       reg [WIDTH-1:0] ios;
-      reg masks_match;
+      reg slots_clean;
       integer field;
 
       always @(*) begin
         rows = {MEM_ROWS{1'b0}};
         ios = {WIDTH{1'b0}};
-        masks_match = 1'b1;
+        slots_clean = 1'b1;
         for (field = 0; field < 2; field = field + 1) begin
           if (row_valid[field]) rows[row_addr[field*ROW_W+:ROW_W]] = 1'b1;
           if (io_valid[field]) ios[io_index[field*IO_W+:IO_W]] = 1'b1;
-          if (io_mask[field*WIDTH+:WIDTH] !=
-              (io_valid[field] ? (4'd1 << io_index[field*IO_W+:IO_W]) : 4'd0))
-            masks_match = 1'b0;
-          if (!row_valid[field] && row_addr[field*ROW_W+:ROW_W] != 0) masks_match = 1'b0;
-          if (!io_valid[field] && io_index[field*IO_W+:IO_W] != 0) masks_match = 1'b0;
+          if (!row_valid[field] && row_addr[field*ROW_W+:ROW_W] != 0) slots_clean = 1'b0;
+          if (!io_valid[field] && io_index[field*IO_W+:IO_W] != 0) slots_clean = 1'b0;
         end
       end
 
@@ -246,7 +281,7 @@ module fv_psn_bira #(
 
       always @(posedge clk) begin
         if (started && rst_n) begin
-          assert (masks_match);
+          assert (slots_clean);
           assert (pos <= TOKENS);
           if (ROWS < 2) assert (!row_valid[1]);
           if (ROWS < 1) assert (!row_valid[0]);
@@ -266,6 +301,15 @@ module fv_psn_bira #(
 
   always @(posedge clk) begin
     if (started && rst_n) begin
+      // the candidate stage holds the lowest failing bits of its event
+      assert (u_bira.event_valid_cs == fv_valid_cs);
+      if (fv_valid_cs) begin
+        assert (u_bira.event_row_cs == fv_row_cs);
+        assert (u_bira.candidate_valid_cs == fv_cand_valid);
+        assert (u_bira.candidate_index_cs == fv_cand_index);
+        assert (!u_bira.candidate_many_cs);
+      end
+
       // a repairable analysis covers every failing cell since CLEAR
       if (!unrepairable_ss) assert (solution_covers);
 

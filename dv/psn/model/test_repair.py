@@ -199,9 +199,9 @@ def test_enable_write_acts_from_next_cycle():
     h.reg_write(100, RH_CTRL, 1, False)
     h.fail_event(100, 0x10, 1)        # ENABLE still 0 in cycle 100
     h.fail_event(101, 0x14, 1)        # taken
-    assert status(h, 103) >> 16 == 0
-    assert status(h, 104) >> 16 == 1
-    assert not status(h, 104) & (1 << ST_CLEAN)
+    assert status(h, 104) >> 16 == 0
+    assert status(h, 105) >> 16 == 1
+    assert not status(h, 105) & (1 << ST_CLEAN)
     h.reg_write(200, RH_CTRL, 0, False)
     h.fail_event(200, 0x20, 2)        # ENABLE still 1 in cycle 200
     h.fail_event(201, 0x24, 2)        # not taken
@@ -214,25 +214,26 @@ def test_clear_orders_events():
     for d in range(20, 30):
         h.fail_event(d, d << 1, 1)
     h.reg_write(29, RH_CMD, CMD_CLEAR, False)
-    # events 20 to 28 are gone, 28 analysed at edge 29 is discarded,
-    # 29 is analysed after the CLEAR
-    assert status(h, 32) >> 16 == 1
+    # events 20 to 28 are gone, 27 analysed at edge 29 and 28 behind it
+    # are discarded, 29 is analysed after the CLEAR
+    assert status(h, 32) >> 16 == 0
+    assert status(h, 33) >> 16 == 1
     assert h.taken_events()[-1][0] == 29
-    assert [e[0] for e in h.taken_events()] == list(range(20, 28)) + [29]
+    assert [e[0] for e in h.taken_events()] == list(range(20, 27)) + [29]
 
 
-def test_transfer_copies_events_up_to_three_cycles_before():
+def test_transfer_copies_events_up_to_four_cycles_before():
     h = host(2, 2)
     nd = h.node
     h.reg_write(10, RH_CTRL, 1, False)
     h.fail_event(50, 1 << nd.cmux_log2, 1 << 1)
     h.fail_event(51, 2 << nd.cmux_log2, 1 << 2)
-    h.reg_write(53, RH_CMD, CMD_TRANSFER, False)
-    # the event of cycle 51 is not yet in the solution at edge 53
-    rep = h.repair_word(54)
+    h.reg_write(54, RH_CMD, CMD_TRANSFER, False)
+    # the event of cycle 51 is not yet in the solution at edge 54
+    rep = h.repair_word(55)
     assert unpack_word(nd, rep) == ([1, None], [None, None])
-    assert h.pins(53)['row_en'] == [0, 0]
-    assert h.pins(54)['row_en'] == [1, 0]
+    assert h.pins(54)['row_en'] == [0, 0]
+    assert h.pins(55)['row_en'] == [1, 0]
     assert h.reg_read(60, RH_SOL_LO) == pack_word(nd, [1, 2], [None, None])
 
 
@@ -317,5 +318,6 @@ def test_fail_on_every_cycle_at_full_rate():
     for d, addr, bits in events:
         h.fail_event(d, addr, bits)
     expected = analyse(nd, [(a, b) for _, a, b in events])
-    assert h.reg_read(0x10 + 5 + 3, RH_SOL_LO) == expected['solution']
-    assert h.reg_read(0x10 + 5 + 3, RH_SOL_HI) == expected['solution'] >> 32
+    assert h.reg_read(0x10 + 5 + 4, RH_SOL_LO) == expected['solution']
+    assert h.reg_read(0x10 + 5 + 4, RH_SOL_HI) == expected['solution'] >> 32
+    assert h.reg_read(0x10 + 5 + 3, RH_SOL_LO) != expected['solution']

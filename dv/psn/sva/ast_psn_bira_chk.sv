@@ -17,6 +17,11 @@ module ast_psn_bira_chk #(
     event_valid_es,
     event_row_es,
     event_bits_es,
+    event_valid_cs,
+    event_row_cs,
+    candidate_valid_cs,
+    candidate_index_cs,
+    candidate_many_cs,
     solution_ss,
     rows_used_ss,
     ios_used_ss,
@@ -34,6 +39,7 @@ module ast_psn_bira_chk #(
   localparam int SPARE_CNT_W = 3;
   localparam int SHADOW_DEPTH = 8;
   localparam int SHADOW_CNT_W = 4;
+  localparam int CANDIDATES = 4;
 
   input logic clk;
   input logic rst_n;
@@ -42,6 +48,11 @@ module ast_psn_bira_chk #(
   input logic event_valid_es;
   input logic [ROW_W-1:0] event_row_es;
   input logic [WIDTH-1:0] event_bits_es;
+  input logic event_valid_cs;
+  input logic [ROW_W-1:0] event_row_cs;
+  input logic [CANDIDATES-1:0] candidate_valid_cs;
+  input logic [CANDIDATES*IO_W-1:0] candidate_index_cs;
+  input logic candidate_many_cs;
   input logic [REP_W-1:0] solution_ss;
   input logic [1:0] rows_used_ss;
   input logic [1:0] ios_used_ss;
@@ -138,6 +149,56 @@ module ast_psn_bira_chk #(
   end
 
   // ==========================================================================
+  // Candidate stage
+  // ==========================================================================
+  // The event in analysis is kept here in full, and its candidates are found
+  // again by a plain scan of the word.
+  logic shadow_valid_cs;
+  logic [ROW_W-1:0] shadow_row_cs;
+  logic [WIDTH-1:0] shadow_bits_cs;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_valid_cs <= 1'b0;
+      shadow_row_cs   <= '0;
+      shadow_bits_cs  <= '0;
+    end else begin
+      shadow_valid_cs <= event_valid_es && !clear;
+      shadow_row_cs   <= event_row_es;
+      shadow_bits_cs  <= event_bits_es;
+    end
+  end
+
+  logic [CANDIDATES-1:0] expected_valid;
+  logic [CANDIDATES*IO_W-1:0] expected_index;
+  logic expected_many;
+
+  always_comb begin
+    int found;
+    found = 0;
+    expected_valid = '0;
+    expected_index = '0;
+    for (int io = 0; io < WIDTH; io++) begin
+      if (shadow_bits_cs[io]) begin
+        if (found < CANDIDATES) begin
+          expected_valid[found] = 1'b1;
+          expected_index[found*IO_W+:IO_W] = IO_W'(io);
+        end
+        found++;
+      end
+    end
+    expected_many = (found > CANDIDATES);
+  end
+
+  a_candidate_valid :
+  assert property (event_valid_cs == shadow_valid_cs);
+
+  a_candidate_lowest_bits :
+  assert property (event_valid_cs |-> event_row_cs == shadow_row_cs &&
+                   candidate_valid_cs == expected_valid &&
+                   candidate_index_cs == expected_index && candidate_many_cs == expected_many);
+
+  // ==========================================================================
   // Per sub-analyzer cover of the event in analysis
   // ==========================================================================
   logic [SUBS-1:0] sub_covers_event;
@@ -148,8 +209,8 @@ module ast_psn_bira_chk #(
 
   always_ff @(posedge clk) begin
     sub_word_past   <= sub_word;
-    event_row_past  <= event_row_es;
-    event_bits_past <= event_bits_es;
+    event_row_past  <= shadow_row_cs;
+    event_bits_past <= shadow_bits_cs;
   end
 
   always_comb begin
@@ -194,12 +255,12 @@ module ast_psn_bira_chk #(
       list_count_ss <= '0;
       list_over_ss  <= 1'b0;
     end else begin
-      if (event_valid_es && event_bits_es != '0) begin
+      if (shadow_valid_cs && shadow_bits_cs != '0) begin
         if (list_count_as == SHADOW_DEPTH) begin
           list_over_as <= 1'b1;
         end else begin
-          list_row_as[list_count_as*ROW_W+:ROW_W] <= event_row_es;
-          list_bits_as[list_count_as*WIDTH+:WIDTH] <= event_bits_es;
+          list_row_as[list_count_as*ROW_W+:ROW_W] <= shadow_row_cs;
+          list_bits_as[list_count_as*WIDTH+:WIDTH] <= shadow_bits_cs;
           list_count_as <= list_count_as + 1'b1;
         end
       end
@@ -274,7 +335,7 @@ module ast_psn_bira_chk #(
   // An event changes the state at one edge only, and a sub-analyzer keeps
   // every spare it holds until CLEAR.
   a_state_needs_event :
-  assert property (!clear && !event_valid_es |=> $stable(sub_word) && $stable(sub_alive));
+  assert property (!clear && !event_valid_cs |=> $stable(sub_word) && $stable(sub_alive));
 
   a_failed_stays :
   assert property (!clear |=> (sub_alive & ~$past(sub_alive)) == '0);
@@ -283,7 +344,7 @@ module ast_psn_bira_chk #(
   assert property (!clear |=> (sub_keeps_spares | ~$past(sub_alive)) == '1);
 
   a_event_covered :
-  assert property (event_valid_es && !clear |=> (sub_covers_event | ~sub_alive) == '1);
+  assert property (event_valid_cs && !clear |=> (sub_covers_event | ~sub_alive) == '1);
 
   a_solution_covers_list :
   assert property (!unrepairable_ss && !list_over_ss |-> list_covered);
@@ -301,10 +362,13 @@ module ast_psn_bira_chk #(
   cover property (!unrepairable_ss && chosen != '0 && chosen[0] == 1'b0);
 
   c_same_row_back_to_back :
-  cover property (event_valid_es && event_bits_es != '0 ##1 event_valid_es &&
-                  event_bits_es != '0 && event_row_es == $past(
-      event_row_es
+  cover property (event_valid_cs && candidate_valid_cs != '0 ##1 event_valid_cs &&
+                  candidate_valid_cs != '0 && event_row_cs == $past(
+      event_row_cs
   ));
+
+  c_many_failing_bits :
+  cover property (event_valid_cs && candidate_many_cs);
 
 endmodule
 
@@ -316,21 +380,26 @@ bind ast_psn_bira ast_psn_bira_chk #(
     .WIDTH(WIDTH),
     .SUBS (SUBS)
 ) u_bira_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .clear          (clear),
-    .repair_word    (repair_word),
-    .event_valid_es (event_valid_es),
-    .event_row_es   (event_row_es),
-    .event_bits_es  (event_bits_es),
-    .solution_ss    (solution_ss),
-    .rows_used_ss   (rows_used_ss),
-    .ios_used_ss    (ios_used_ss),
-    .unrepairable_ss(unrepairable_ss),
-    .sub_alive      (sub_alive),
-    .sub_spares     (sub_spares),
-    .sub_word       (sub_word),
-    .chosen         (chosen)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .clear             (clear),
+    .repair_word       (repair_word),
+    .event_valid_es    (event_valid_es),
+    .event_row_es      (event_row_es),
+    .event_bits_es     (event_bits_es),
+    .event_valid_cs    (event_valid_cs),
+    .event_row_cs      (event_row_cs),
+    .candidate_valid_cs(candidate_valid_cs),
+    .candidate_index_cs(candidate_index_cs),
+    .candidate_many_cs (candidate_many_cs),
+    .solution_ss       (solution_ss),
+    .rows_used_ss      (rows_used_ss),
+    .ios_used_ss       (ios_used_ss),
+    .unrepairable_ss   (unrepairable_ss),
+    .sub_alive         (sub_alive),
+    .sub_spares        (sub_spares),
+    .sub_word          (sub_word),
+    .chosen            (chosen)
 );
 
 // ============================================================================
@@ -341,8 +410,7 @@ module ast_psn_bira_sub_chk #(
     parameter int ROWS  = 1,
     parameter int COLS  = 1,
     parameter int ROW_W = 1,
-    parameter int IO_W  = 1,
-    parameter int WIDTH = 1
+    parameter int IO_W  = 1
 ) (
     clk,
     rst_n,
@@ -351,22 +419,24 @@ module ast_psn_bira_sub_chk #(
     pre_row_addr,
     pre_io_valid,
     pre_io_index,
-    event_valid_es,
-    event_row_es,
-    event_bits_es,
+    event_valid_cs,
+    event_row_cs,
+    candidate_valid_cs,
+    candidate_index_cs,
+    candidate_many_cs,
     failed_q,
     pos_q,
     row_valid_q,
     row_addr_q,
     io_valid_q,
-    io_mask_q,
     io_index_q
 );
 
   localparam int SLOTS = 2;
   localparam int POS_W = 3;
   localparam int TOKENS = ROWS + COLS;
-  localparam int STATE_W = 1 + POS_W + SLOTS * (2 + ROW_W + WIDTH + IO_W);
+  localparam int CANDIDATES = 4;
+  localparam int STATE_W = 1 + POS_W + SLOTS * (2 + ROW_W + IO_W);
 
   input logic clk;
   input logic rst_n;
@@ -375,15 +445,16 @@ module ast_psn_bira_sub_chk #(
   input logic [SLOTS*ROW_W-1:0] pre_row_addr;
   input logic [SLOTS-1:0] pre_io_valid;
   input logic [SLOTS*IO_W-1:0] pre_io_index;
-  input logic event_valid_es;
-  input logic [ROW_W-1:0] event_row_es;
-  input logic [WIDTH-1:0] event_bits_es;
+  input logic event_valid_cs;
+  input logic [ROW_W-1:0] event_row_cs;
+  input logic [CANDIDATES-1:0] candidate_valid_cs;
+  input logic [CANDIDATES*IO_W-1:0] candidate_index_cs;
+  input logic candidate_many_cs;
   input logic failed_q;
   input logic [POS_W-1:0] pos_q;
   input logic [SLOTS-1:0] row_valid_q;
   input logic [SLOTS*ROW_W-1:0] row_addr_q;
   input logic [SLOTS-1:0] io_valid_q;
-  input logic [SLOTS*WIDTH-1:0] io_mask_q;
   input logic [SLOTS*IO_W-1:0] io_index_q;
 
   default clocking cb @(posedge clk);
@@ -391,42 +462,31 @@ module ast_psn_bira_sub_chk #(
 
   default disable iff (!rst_n);
 
-  wire [STATE_W-1:0] state = {
-    failed_q, pos_q, row_valid_q, row_addr_q, io_valid_q, io_mask_q, io_index_q
-  };
+  wire [STATE_W-1:0] state = {failed_q, pos_q, row_valid_q, row_addr_q, io_valid_q, io_index_q};
 
-  // masks decoded here from the indices, and the event's cover from them
-  logic [SLOTS*WIDTH-1:0] index_mask;
+  // the event's cover by the held spares, from its candidates
   logic slots_clean;
   logic row_held;
   logic bits_held;
 
   always_comb begin
-    logic [WIDTH-1:0] left;
-    index_mask = '0;
+    logic [CANDIDATES-1:0] left;
     slots_clean = 1'b1;
     row_held = 1'b0;
-    left = event_bits_es;
+    left = candidate_valid_cs;
     for (int slot = 0; slot < SLOTS; slot++) begin
-      if (io_valid_q[slot]) begin
-        for (int io = 0; io < WIDTH; io++) begin
-          if (io_index_q[slot*IO_W+:IO_W] == io) begin
-            index_mask[slot*WIDTH+io] = 1'b1;
-            left[io] = 1'b0;
-          end
-        end
+      for (int rank = 0; rank < CANDIDATES; rank++) begin
+        if (io_valid_q[slot] && io_index_q[slot*IO_W+:IO_W] == candidate_index_cs[rank*IO_W+:IO_W])
+          left[rank] = 1'b0;
       end
-      if (row_valid_q[slot] && row_addr_q[slot*ROW_W+:ROW_W] == event_row_es) row_held = 1'b1;
+      if (row_valid_q[slot] && row_addr_q[slot*ROW_W+:ROW_W] == event_row_cs) row_held = 1'b1;
       if (!row_valid_q[slot] && row_addr_q[slot*ROW_W+:ROW_W] != '0) slots_clean = 1'b0;
       if (!io_valid_q[slot] && io_index_q[slot*IO_W+:IO_W] != '0) slots_clean = 1'b0;
       if (slot >= ROWS && row_valid_q[slot]) slots_clean = 1'b0;
       if (slot >= COLS && io_valid_q[slot]) slots_clean = 1'b0;
     end
-    bits_held = (left == '0);
+    bits_held = (left == '0) && !candidate_many_cs;
   end
-
-  a_masks_match_indices :
-  assert property (io_mask_q == index_mask);
 
   a_slots_clean :
   assert property (slots_clean);
@@ -450,7 +510,7 @@ module ast_psn_bira_sub_chk #(
   assert property (failed_q && !clear |=> $stable(state));
 
   a_held_word_no_change :
-  assert property (event_valid_es && !clear && (row_held || bits_held) |=> $stable(state));
+  assert property (event_valid_cs && !clear && (row_held || bits_held) |=> $stable(state));
 
 endmodule
 
@@ -458,24 +518,24 @@ bind ast_psn_bira_sub ast_psn_bira_sub_chk #(
     .ROWS (ROWS),
     .COLS (COLS),
     .ROW_W(ROW_W),
-    .IO_W (IO_W),
-    .WIDTH(WIDTH)
+    .IO_W (IO_W)
 ) u_bira_sub_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .clear         (clear),
-    .pre_row_valid (pre_row_valid),
-    .pre_row_addr  (pre_row_addr),
-    .pre_io_valid  (pre_io_valid),
-    .pre_io_index  (pre_io_index),
-    .event_valid_es(event_valid_es),
-    .event_row_es  (event_row_es),
-    .event_bits_es (event_bits_es),
-    .failed_q      (failed_q),
-    .pos_q         (pos_q),
-    .row_valid_q   (row_valid_q),
-    .row_addr_q    (row_addr_q),
-    .io_valid_q    (io_valid_q),
-    .io_mask_q     (io_mask_q),
-    .io_index_q    (io_index_q)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .clear             (clear),
+    .pre_row_valid     (pre_row_valid),
+    .pre_row_addr      (pre_row_addr),
+    .pre_io_valid      (pre_io_valid),
+    .pre_io_index      (pre_io_index),
+    .event_valid_cs    (event_valid_cs),
+    .event_row_cs      (event_row_cs),
+    .candidate_valid_cs(candidate_valid_cs),
+    .candidate_index_cs(candidate_index_cs),
+    .candidate_many_cs (candidate_many_cs),
+    .failed_q          (failed_q),
+    .pos_q             (pos_q),
+    .row_valid_q       (row_valid_q),
+    .row_addr_q        (row_addr_q),
+    .io_valid_q        (io_valid_q),
+    .io_index_q        (io_index_q)
 );

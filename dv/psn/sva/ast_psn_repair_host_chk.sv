@@ -201,18 +201,21 @@ module ast_psn_repair_host_chk #(
   a_event_taken :
   assert property (##1 event_valid_es == $past(fail_valid && enable_q));
 
-  // events counted two edges after they are taken, unless a CLEAR comes
+  // events counted three edges after they are taken, unless a CLEAR comes
   // first, from the register interface alone
   logic taken_seen;
+  logic taken_sorted;
   logic taken_counted;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       taken_seen    <= 1'b0;
+      taken_sorted  <= 1'b0;
       taken_counted <= 1'b0;
     end else begin
       taken_seen    <= fail_valid && enable_q;
-      taken_counted <= taken_seen && !do_clear;
+      taken_sorted  <= taken_seen && !do_clear;
+      taken_counted <= taken_sorted && !do_clear;
     end
   end
 

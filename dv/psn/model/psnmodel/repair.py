@@ -284,13 +284,13 @@ class RepairHostModel:
 
     def settled(self, cycle):
         """False where status and solution are not yet defined:
-        an event taken two cycles before, or a command acting at one of the
-        two edges before."""
+        an event taken three cycles before, or a command acting at one of the
+        three edges before."""
         self._run()
-        if cycle - 2 in self._seen:
+        if cycle - 3 in self._seen:
             return False
         for edge in self._command_edges:
-            if cycle - 2 <= edge <= cycle - 1:
+            if cycle - 3 <= edge <= cycle - 1:
                 return False
         return True
 
@@ -375,10 +375,12 @@ class RepairHostModel:
         event_at = dict((e[0], e) for e in events)
 
         # Edge e acts on the write of cycle e and analyses the event taken
-        # in cycle e - 1. The view visible in cycle c covers the events
+        # in cycle e - 2. The view visible in cycle c covers the events
         # analysed at edges up to c - 2, so an event of cycle d shows from
-        # cycle d + 3.
-        edges = sorted(set([w[0] for w in writes] + [e[0] + 1 for e in events]))
+        # cycle d + 4. A CLEAR at edge e discards the events taken in cycles
+        # e - 2 and e - 1, still in the pipeline.
+        edges = sorted(set([w[0] for w in writes] + [e[0] + 2 for e in events]))
+        clear_edges = set()
         pending_views = []
         for edge in edges:
             while pending_views and pending_views[0][0] <= edge:
@@ -386,11 +388,12 @@ class RepairHostModel:
             view_now = self._view_in(edge)
 
             analysed = None
-            if edge - 1 in event_at:
-                d, addr, bits = event_at[edge - 1]
+            if edge - 2 in event_at:
+                d, addr, bits = event_at[edge - 2]
                 if self._enable_in(d):
-                    analysed = (d, addr, bits)
                     self._seen.append(d)
+                    if edge - 1 not in clear_edges:
+                        analysed = (d, addr, bits)
 
             command = 0
             if edge in write_at:
@@ -399,6 +402,7 @@ class RepairHostModel:
 
             if command == CMD_CLEAR:
                 self._command_edges.append(edge)
+                clear_edges.add(edge)
                 analyzer.clear(state['rep'])
                 state['transfer_err'] = 0
                 state['write_err'] = 0
@@ -421,7 +425,7 @@ class RepairHostModel:
             if analysed is not None:
                 self._taken.append(analysed)
                 analyzer.event(analysed[1], analysed[2])
-                pending_views.append((analysed[0] + 3, analyzer.snapshot()))
+                pending_views.append((analysed[0] + 4, analyzer.snapshot()))
 
             self._states.append((edge + 1, dict(state)))
         self._views.extend(pending_views)

@@ -85,7 +85,7 @@ module psn_snapshot_bench #(
   // ==========================================================================
   // Reference
   // ==========================================================================
-  // An event in cycle d is counted in the status from cycle d + 3 on.
+  // An event in cycle d is counted in the status from cycle d + 4 on.
   int event_cycles[$];
   logic [31:0] want_q[$];
   int reads_checked;
@@ -93,7 +93,7 @@ module psn_snapshot_bench #(
   function automatic int count_at(input int cycle);
     int count;
     count = 0;
-    foreach (event_cycles[i]) if (event_cycles[i] + 3 <= cycle) count++;
+    foreach (event_cycles[i]) if (event_cycles[i] + 4 <= cycle) count++;
     return count;
   endfunction
 
