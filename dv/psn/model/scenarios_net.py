@@ -803,3 +803,28 @@ def reset_release_quiet(s):
 def reset_release_drop(s):
     """A word at the third edge is dropped by the running load and flagged."""
     _word_after_release(s, 2)
+
+
+def scan_format_lowered(s):
+    """FRAME writes that lower L, then C, below the frame a pattern reached,
+    each taken into use at the next SCAN header without a restart."""
+    default_cores(s, 1)
+    s.boot()
+    hosts, end = scan_layout(s, 0)
+    p = frame_words_for(s, end + 1)
+    c = max(3, -(-9 // p))
+    s.frame_format(p, c, 2 * c)
+    for h, spec in hosts.items():
+        scan_host_setup(s, h, spec['offset'], 0)
+    s.idle(4)
+    builder = PatternBuilder(s, p, c, 2 * c, hosts)
+    s.scan(builder.partial(c + 4), p, restart=True)
+    s.frame_format(p, c, 1)
+    s.scan(builder.partial(3 * (1 + c) + 1), p)
+    s.frame_format(p, 2 * c, 2)
+    s.scan(builder.partial(c + 6), p, restart=True)
+    s.frame_format(p, c, 2)
+    s.scan(builder.partial(3 * (2 + c)), p)
+    s.idle(40)
+    for h in hosts:
+        s.reg_read(scan_node(s, h), pk.R_SH_STATUS, 2)

@@ -8,7 +8,7 @@ from psnmodel.fuse import (
     FUSE_CMD, FUSE_END, FUSE_NODE, FUSE_PULSE, FUSE_SLOT, FUSE_STATUS,
     slot_value)
 from psnmodel.repair import (
-    CMD_CLEAR, CMD_TRANSFER, RH_CMD, RH_CTRL, RH_REP_LO, RH_SOL_HI,
+    CMD_CLEAR, CMD_TRANSFER, RH_CMD, RH_CTRL, RH_LOAD_HI, RH_LOAD_LO, RH_REP_HI, RH_REP_LO, RH_SOL_HI,
     RH_SOL_LO, RH_STATUS, ST_UNREPAIRABLE, covers, pack_word, unpack_word)
 from psnmodel.scenario import ScenarioError
 
@@ -377,7 +377,8 @@ def rep_cmd_meets_event(s):
     settle(s)
     read_host(s, nd)
 
-    # CLEAR at edge e: the event of e - 1 is discarded, e and e + 1 count
+    # CLEAR at edge e: the events of e - 2 and e - 1 are discarded, e and
+    # e + 1 count
     fail_at(s, s.now, h, row_of(3), 1 << 2)
     s.reg_write(nd.node_id, RH_CMD, [CMD_CLEAR])
     e = target_cycle(s, nd)
@@ -388,7 +389,7 @@ def rep_cmd_meets_event(s):
     settle(s)
     read_host(s, nd)
 
-    # TRANSFER at edge e copies events up to e - 3
+    # TRANSFER at edge e copies events up to e - 4
     s.reg_write(nd.node_id, RH_CMD, [CMD_CLEAR])
     settle(s)
     s.reg_write(nd.node_id, RH_CMD, [CMD_TRANSFER])
@@ -636,16 +637,16 @@ def _status_timing(s):
     s.reg_write(nd.node_id, RH_CMD, [CMD_CLEAR])
     settle(s)
 
-    # an event two cycles before the snapshot is not yet in it
-    _read_with_events(s, nd, RH_STATUS, [(-2, addr(1), 1)])
+    # an event three cycles before the snapshot is not yet in it
+    _read_with_events(s, nd, RH_STATUS, [(-3, addr(1), 1)])
     settle(s)
     read_host(s, nd)
-    # three cycles before, it is
-    _read_with_events(s, nd, RH_STATUS, [(-3, addr(2), 2)])
+    # four cycles before, it is
+    _read_with_events(s, nd, RH_STATUS, [(-4, addr(2), 2)])
     settle(s)
-    _read_with_events(s, nd, RH_SOL_LO, [(-2, addr(3), 1)])
+    _read_with_events(s, nd, RH_SOL_LO, [(-3, addr(3), 1)])
     settle(s)
-    _read_with_events(s, nd, RH_SOL_LO, [(-3, addr(4), 1)])
+    _read_with_events(s, nd, RH_SOL_LO, [(-4, addr(4), 1)])
     settle(s)
 
     # the closest read after a CLEAR shows the cleared state
@@ -660,3 +661,60 @@ def rep_status_timing_small8(s):
 
 def rep_status_timing_small32(s):
     _status_timing(s)
+
+
+# ----------------------------------------------------------------------------
+# Held LO halves
+# ----------------------------------------------------------------------------
+def _held_halves(s):
+    """HI writes alone, after reset and after a LO write, on every host."""
+    s.boot()
+    for nd in hosts(s):
+        s.reg_write(nd.node_id, RH_REP_HI, [s.rng.getrandbits(32)])
+        s.reg_write(nd.node_id, RH_LOAD_HI, [s.rng.getrandbits(32)])
+        s.reg_read(nd.node_id, RH_REP_LO, 4)
+    for nd in hosts(s):
+        s.reg_write(nd.node_id, RH_REP_LO, [s.rng.getrandbits(32)])
+        s.reg_write(nd.node_id, RH_LOAD_LO, [s.rng.getrandbits(32)])
+        s.reg_read(nd.node_id, RH_REP_LO, 4)
+        s.reg_write(nd.node_id, RH_REP_HI, [s.rng.getrandbits(32)])
+        s.reg_write(nd.node_id, RH_LOAD_HI, [s.rng.getrandbits(32)])
+        s.reg_read(nd.node_id, RH_REP_LO, 4)
+    s.boot()
+    for nd in hosts(s):
+        s.reg_write(nd.node_id, RH_REP_HI, [MASK32])
+        s.reg_read(nd.node_id, RH_REP_LO, 2)
+
+
+def rep_held_halves_small8(s):
+    _held_halves(s)
+
+
+def rep_held_halves_prod(s):
+    _held_halves(s)
+
+
+# ----------------------------------------------------------------------------
+# Commands refused while busy
+# ----------------------------------------------------------------------------
+def rep_refused_busy(s):
+    """RELOAD and PROGRAM during a PROGRAM, and both bits at once. The
+    status is read once the PROGRAM has ended, because the model applies a
+    PROGRAM at once and knows only a lower bound of its duration."""
+    s.fuse_pulse(120)
+    s.boot()
+    set_pulse(s, 120)
+    nd = hosts(s)[0]
+    word = random_repair(s, nd) | 1
+    wait = program_wait(s, nd.node_id, word)
+    s.reg_write(0, FUSE_NODE, [nd.node_id, word & MASK32, word >> 32])
+    s.reg_write(0, FUSE_CMD, [FC_PROGRAM])
+    s.reg_write(0, FUSE_CMD, [FC_RELOAD])
+    s.reg_write(0, FUSE_CMD, [FC_PROGRAM])
+    s.idle(wait)
+    s.reg_read(0, FUSE_STATUS, 1)
+    s.reg_read(0, FUSE_END, 2)
+    s.reg_write(0, FUSE_STATUS, [0x3FC])
+    s.reg_write(0, FUSE_CMD, [FC_RELOAD | FC_PROGRAM])
+    s.reg_read(0, FUSE_STATUS, 1)
+    s.idle(8)

@@ -127,3 +127,5 @@ PSN_TOP_TESTS      += reset_release_quiet
 PSN_CONFIG_reset_release_quiet = 1
 PSN_TOP_TESTS      += reset_release_drop
 PSN_CONFIG_reset_release_drop = 1
+PSN_TOP_TESTS      += scan_format_lowered
+PSN_CONFIG_scan_format_lowered = 2

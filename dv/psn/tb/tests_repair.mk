@@ -55,3 +55,17 @@ PSN_TOP_TESTS                  += rep_status_timing_small8
 PSN_CONFIG_rep_status_timing_small8 = 1
 PSN_TOP_TESTS                  += rep_status_timing_small32
 PSN_CONFIG_rep_status_timing_small32 = 3
+
+# ----------------------------------------------------------------------------
+# Held LO halves
+# ----------------------------------------------------------------------------
+PSN_TOP_TESTS                  += rep_held_halves_small8
+PSN_CONFIG_rep_held_halves_small8 = 1
+PSN_TOP_TESTS                  += rep_held_halves_prod
+PSN_CONFIG_rep_held_halves_prod = 0
+
+# ----------------------------------------------------------------------------
+# Commands refused while busy
+# ----------------------------------------------------------------------------
+PSN_TOP_TESTS                  += rep_refused_busy
+PSN_CONFIG_rep_refused_busy     = 1
