@@ -101,8 +101,12 @@ module tb_psn_sys;
   // Pins
   // ==========================================================================
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   logic reset_seen = 1'b0;
+
+  // A falling edge at time 1 resets every register before the first clock
+  // edge, also when the simulator starts them from random values.
+  initial #1 rst_n = 1'b0;
 
   always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
 
