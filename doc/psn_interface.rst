@@ -107,20 +107,20 @@ Nodes     Memory                          CMUX  WIDTH  R   C
 The small rows hold every pair (R, C) that a repair host can have, other
 than (0, 0) and (2, 2) twice.
 
-====  ======  =====  ====  =====  ==  ==
-Node  Kind    WORDS  CMUX  WIDTH  R   C
-====  ======  =====  ====  =====  ==  ==
-1     scan    3 chains
-2     repair  64     4     8      1   1
-3     scan    5 chains
-4     repair  32     2     4      2   2
-5     repair  16     1     6      0   2
-6     repair  128    8     12     2   0
-7     repair  64     2     9      1   2
-8     repair  32     1     3      2   1
-9     repair  16     2     5      0   1
-10    repair  64     4     16     1   0
-====  ======  =====  ====  =====  ==  ==
+====  ======  ==  =====  ====  =====  ==  ==
+Node  Kind    CH  WORDS  CMUX  WIDTH  R   C
+====  ======  ==  =====  ====  =====  ==  ==
+1     scan    3
+2     repair      64     4     8      1   1
+3     scan    5
+4     repair      32     2     4      2   2
+5     repair      16     1     6      0   2
+6     repair      128    8     12     2   0
+7     repair      64     2     9      1   2
+8     repair      32     1     3      2   1
+9     repair      16     2     5      0   1
+10    repair      64     4     16     1   0
+====  ======  ==  =====  ====  =====  ==  ==
 
 The repair hosts of SYSTEM follow the memory BIST's eight test ports.
 
@@ -259,7 +259,9 @@ Code    Name       Payload             Effect
 
 A register packet with INDEX + LENGTH above 32 is a length error. LENGTH 0
 gives a packet without payload. SCAN ignores NODE, and INDEX bit 0 set
-restarts the pattern at the packet's first frame.
+restarts the pattern at the packet's first frame. A SCAN packet with LENGTH
+0 takes P, L and C into use but does not restart the pattern, whatever INDEX
+bit 0.
 
 Decoding
 --------
@@ -270,12 +272,17 @@ to the root are served there, in stream order (section Root registers).
 Register packets for a node pass to the chain, and the node finds its words
 by their sideband.
 
-After reset, after a CRC error, after any dropped word and at the start and
-the end of every fuse load, the root searches the stream for the SYNC
-header. It compares the last 32/W accepted words with ``0xF8A96BFA`` at
-every word, so the search is aligned to words, not to packets. The header
-after the SYNC is decoded normally. Words passed during the search are
-marked discarded and still leave on the egress pins.
+After reset, after a CRC error and at the start and the end of every fuse
+load, the root searches the stream for the SYNC header. Ingress words are
+dropped only while a load runs, so the search that follows a dropped word is
+the one that starts when the load ends. A search entered at a load edge
+starts with the word accepted in that cycle. The root compares the last
+32/W accepted words with ``0xF8A96BFA`` at every word, whatever the
+decoder's state, including words accepted before the search began and
+injected words, so the search is aligned to words, not to packets. The
+header after the SYNC is decoded normally. Words passed during the search,
+and the words of the SYNC header that ends it, are marked discarded and
+still leave on the egress pins.
 
 Register framing
 ----------------
@@ -300,24 +307,27 @@ Errors
 Every error of the network sets a sticky bit of ROOT_STATUS (section Root
 registers). The following table lists them.
 
-================  ==========================================  ==================================
-Bit               Case                                        Effect
-================  ==========================================  ==================================
-CRC_ERR           header CRC does not match                   payload unknown, SYNC search
-OPCODE_ERR        unknown opcode, or SYNC opcode with another  LENGTH words discarded
+================  ============================================  ====================================
+Bit               Case                                          Effect
+================  ============================================  ====================================
+CRC_ERR           header CRC does not match                     payload unknown, SYNC search
+OPCODE_ERR        unknown opcode, or SYNC opcode with another   LENGTH words discarded
                   header value
-BCAST_READ_ERR    REG_READ to node 31                         LENGTH·32/W words discarded
-LENGTH_ERR        register packet with INDEX + LENGTH > 32    LENGTH·32/W words discarded
-ABSENT_ERR        register packet for node N+1 to 30          payload passes unchanged
-DROP_ERR          ingress word during a fuse load             word dropped, SYNC search
-FORMAT_ERR        FRAME write out of range                    FRAME unchanged
-WRITE_ERR         write to a read-only root register          ignored
-================  ==========================================  ==================================
+BCAST_READ_ERR    REG_READ to node 31                           LENGTH·32/W words discarded
+LENGTH_ERR        register packet with INDEX + LENGTH > 32      LENGTH·32/W words discarded
+ABSENT_ERR        register packet for node N+1 to 30            payload passes unchanged, discarded
+DROP_ERR          ingress word during a fuse load               word dropped, SYNC search at the end
+                                                                of the load
+FORMAT_ERR        FRAME write out of range                      FRAME unchanged
+WRITE_ERR         write to a read-only or unimplemented root    ignored
+                  register
+================  ============================================  ====================================
 
-Discarded words pass to the egress pins unchanged. Errors found by a host
-(a write to a read-only register, a field beyond the frame, a shift inside
-the capture sequence, a refused command) set bits in that host's own
-status.
+A register header is checked for BCAST_READ_ERR, then LENGTH_ERR, then
+ABSENT_ERR, and only the first error found is flagged. Discarded words pass
+to the egress pins unchanged. Errors found by a host (a write to a
+read-only register, a field beyond the frame, a shift inside the capture
+sequence, a refused command) set bits in that host's own status.
 
 Sideband
 ========
@@ -341,7 +351,9 @@ LSHIFT      1      scan frame word: last shift frame of its pattern
 FUSE        1      word injected by the fuse controller
 ==========  =====  ============================================================
 
-Fields that do not apply to a word's KIND are 0.
+Fields that do not apply to a word's KIND are 0. FUSE is set on every
+injected word, whatever its KIND, and in a cycle without a word every field
+is 0.
 
 Root registers
 ==============
@@ -378,17 +390,22 @@ wins, so the bit stays set.
 
 FRAME holds P in bits 6:0 (1 to 64), C in bits 12:8 (2 to 16) and L in
 bits 31:16 (1 to 65,535). A write with any field out of range is refused
-whole and sets FORMAT_ERR. The value is taken into use at the next SCAN
-header.
+whole and sets FORMAT_ERR. Bits 7 and 15:13 are not stored, read 0 and never
+cause a refusal. The value is taken into use at the next SCAN header.
+Indices 3 to 15 read 0, a write to them or to ROOT_ID sets WRITE_ERR, and
+ROOT_STATUS bits 31:8 read 0.
 
 Scan frames
 ===========
 
 A SCAN packet carries LENGTH frames of P words. The root counts frames
 across SCAN packets. A pattern is L shift frames followed by C capture
-frames. The count restarts at 0 at the first frame of a SCAN packet with
-INDEX bit 0 set, and after the last capture frame of a pattern. The root
-labels every frame word with FWORD, FEND, CAPT and LSHIFT. Frame bit b is
+frames. The frames of a pattern are numbered f from 0. A frame is a capture
+frame when f ≥ L and the last shift frame when f = L - 1, and the count
+restarts at 0 after a frame with f ≥ L + C - 1 and at the first frame of a
+SCAN packet with INDEX bit 0 set. A SCAN header that lowers L or C below the
+frame already reached therefore ends the pattern at the next frame end. The
+root labels every word of a frame with FWORD, FEND, CAPT and LSHIFT. Frame bit b is
 bit ``b mod W`` of frame word ``b / W``.
 
 Each scan host owns a field of the frame, starting at frame bit OFFSET. In
@@ -403,9 +420,13 @@ When the last word of a shift frame is at the host's input in cycle t, the
 host drives ``scan_in`` with the field's scan-in bits and ``scan_shift``
 high in cycle t + 1. The core shifts at edge t + 1, and the host samples
 ``scan_out`` at that edge. These are the leaving bits. There is one shift
-per shift frame. A host that is disabled takes no bits and does not shift.
-A host whose field ends beyond frame bit P·W - 1 does not shift and sets
-FIELD_ERR.
+per shift frame. A host that is disabled takes no bits, does not shift and
+passes every frame word unchanged. A shift frame whose field ends beyond
+frame bit P·W - 1 does not shift and sets FIELD_ERR at edge t, and one that
+ends inside the capture sequence sets CAPTURE_ERR at edge t, so one frame
+can set both. Capture frames set neither. A shift is taken in the mode in
+effect when its frame ends. ``scan_in`` holds its last value between shifts,
+and chains at and above CH are driven low and ignored.
 
 Response
 --------
@@ -413,17 +434,23 @@ Response
 The response of a shift is the leaving bits in unload mode and one fail bit
 per chain, ``(leaving XOR expected) AND care``, in compare mode. The
 response of the shift of frame f replaces the first CH bits of the host's
-field in frame f + 2. Frames are counted as they pass the host, shift and
-capture frames alike, across patterns and packets. A frame whose frame f - 2
-did not shift carries zeros there. The rest of the field and the frame pass
-unchanged. A tester therefore sends two frames after the last pattern to
-collect its last responses.
+field in frame f + 2, at the offset in effect when frame f + 2 passes.
+Frames are counted as they pass the host, shift and capture frames alike,
+across patterns and packets, and also while the host is disabled. A frame
+whose frame f - 2 did not shift carries zeros there. A field that ends
+beyond the frame receives zeros in the part of its first CH bits that lies
+inside the frame. The rest of the field and the frame pass unchanged. A
+tester therefore sends two frames after the last pattern to collect its
+last responses.
 
 In compare mode a failing shift (any fail bit set) sets FAIL, increments the
 saturating FAIL_COUNT and, for the first failing shift after CLEAR, records
 the shift's number in FIRST_SHIFT and its fail bits in FIRST_MASK. Shifts are
-numbered from 0 after CLEAR. These registers reflect a shift from cycle
-t + 3 on.
+numbered from 0 after CLEAR, and FIRST_SHIFT is the value of SH_SHIFTS before
+the failing shift. SH_SHIFTS counts shifts in both modes and saturates at
+2^32 - 1. These registers reflect a shift from cycle t + 3 on. A CLEAR counts
+only the shifts whose frames the stream sends after it, so a shift whose
+result is due at the edge of the CLEAR is not counted.
 
 Capture sequence
 ----------------
@@ -431,52 +458,58 @@ Capture sequence
 Each scan host times its core's capture from its own SH_CAPTURE register,
 with settle time S and pulse wait Q. After the shift of a last shift frame
 at edge t + 1, the sequence takes ``T = 2·S + Q + 1`` cycles, t + 2 to
-t + 1 + T.
+t + 1 + T, and BUSY is 1 in those cycles. The sequence starts only when the
+last shift frame shifted.
 
-=====================  ==========================  =====================
-Cycles                 Phase                       Pins
-=====================  ==========================  =====================
-t + 2 to t + 1 + S     settle                      scan_en low
-t + 2 + S              capture                     scan_en low, capture_en high
-t + 3 + S to t+2+S+Q   wait for the core's pulses  scan_en low
-t + 3 + S + Q to t+1+T settle                      scan_en high
-=====================  ==========================  =====================
+===========================  ==========================  ==============================
+Cycles                       Phase                       Pins
+===========================  ==========================  ==============================
+t + 2 to t + 1 + S           settle                      scan_en low
+t + 2 + S                    capture                     scan_en low, capture_en high
+t + 3 + S to t + 2 + S + Q   wait for the core's pulses  scan_en low
+t + 3 + S + Q to t + 1 + T   settle                      scan_en high
+===========================  ==========================  ==============================
 
 A shift frame whose last word reaches the host in a cycle before t + 1 + T
 sets CAPTURE_ERR and does not shift. The tester must therefore send at
 least ``(C + 1)·P ≥ T + 1`` words between the last shift frame's end and
 the next one's, which ``C·P ≥ T`` guarantees. Gaps only lengthen frames.
-``scan_en`` is high while the host is enabled and outside the sequence, and
-low while it is disabled. Disabling a host ends its sequence. After enabling
-a host the tester waits S cycles before the first shift frame ends.
+``scan_en`` is low in the settle, capture and wait phases of the first table
+rows and while the host is disabled, and high otherwise, including the final
+settle. It follows ENABLE from the cycle after the SH_CTRL write takes
+effect. Disabling a host ends its sequence. After enabling a host the tester
+waits S cycles before the first shift frame ends. A write to SH_CAPTURE
+during a sequence is not specified and must be avoided.
 
 Scan host registers
 ===================
 
 The following table gives the scan host registers.
 
-======  =============  ======  ============  ===============================================
-Index   Name           Access  Reset         Description
-======  =============  ======  ============  ===============================================
-0       SH_ID          RO      see below     identification
-1       SH_CTRL        RW      0x00000000    bit 0 ENABLE, bit 1 COMPARE (unload when 0)
-2       SH_OFFSET      RW      0x00000000    bits 10:0, field offset in the frame
-3       SH_CAPTURE     RW      0x00000402    S in bits 7:0, Q in bits 15:8
-4       SH_CMD         WO      0x00000000    bit 0 CLEAR, reads 0
-5       SH_STATUS      RO      0x00000000    see below
-6       SH_SHIFTS      RO      0x00000000    shifts since CLEAR, saturating
-7       SH_FAIL_COUNT  RO      0x00000000    failing shifts, bits 15:0, saturating
-8       SH_FIRST_SHIFT RO      0x00000000    number of the first failing shift
-9       SH_FIRST_MASK  RO      0x00000000    fail bits of the first failing shift
-======  =============  ======  ============  ===============================================
+======  ==============  ======  ============  ===============================================
+Index   Name            Access  Reset         Description
+======  ==============  ======  ============  ===============================================
+0       SH_ID           RO      see below     identification
+1       SH_CTRL         RW      0x00000000    bit 0 ENABLE, bit 1 COMPARE (unload when 0)
+2       SH_OFFSET       RW      0x00000000    bits 10:0, field offset in the frame
+3       SH_CAPTURE      RW      0x00000402    S in bits 7:0, Q in bits 15:8
+4       SH_CMD          WO      0x00000000    bit 0 CLEAR, reads 0
+5       SH_STATUS       RO      0x00000000    see below
+6       SH_SHIFTS       RO      0x00000000    shifts since CLEAR, saturating
+7       SH_FAIL_COUNT   RO      0x00000000    failing shifts, bits 15:0, saturating
+8       SH_FIRST_SHIFT  RO      0x00000000    number of the first failing shift
+9       SH_FIRST_MASK   RO      0x00000000    fail bits of the first failing shift
+======  ==============  ======  ============  ===============================================
 
 SH_ID holds CH in bits 5:0, kind 1 in bits 23:20 and the tag 0xA5 in bits
 31:24. SH_STATUS holds FAIL (bit 0), CAPTURE_ERR (1), FIELD_ERR (2),
 WRITE_ERR (3), CMD_ERR (4) and BUSY (5, the capture sequence runs). CLEAR
 zeroes SH_SHIFTS, SH_FAIL_COUNT, SH_FIRST_SHIFT, SH_FIRST_MASK and bits 0 to
 4 of SH_STATUS. A SH_CMD write with another bit set sets CMD_ERR and does
-nothing else. Writes to SH_CTRL, SH_OFFSET and SH_CAPTURE during a pattern
-act at once.
+nothing else. Writes to SH_CTRL and SH_OFFSET during a pattern act at once.
+Bits outside the fields of a read-write register are ignored when written
+and read 0. A broadcast write to an index from 0 to 15 that a scan host
+cannot take sets its WRITE_ERR.
 
 Repair hosts
 ============
@@ -491,20 +524,27 @@ Repair word
 A repair word has RW bits, laid out from bit 0: for each spare row i from 0
 an enable bit and ROW_W bits of row address, then for each spare IO i from 0
 an enable bit and IO_W bits of IO index. Bits RW and above are 0 and are
-ignored when written. The row of a word address is the address shifted right
-by ``log2(CMUX)``. Spare row i drives ``rep_row_en`` and ``rep_row_addr``,
-spare IO i drives ``rep_col_en`` and ``rep_col_io``, and a disabled spare
-drives zeros. The pins follow the repair register from the edge at which it
-changes.
+ignored when written. The row of a word address is address bits
+``log2(CMUX)`` to ``log2(CMUX) + ROW_W - 1``, and higher address bits are
+ignored. A LO half written alone is held until the HI write, and the held
+value is the last LO write since reset (0 after reset). RH_REP_LO and
+RH_LOAD_LO read the register, not the held value.
+
+Spare row i drives ``rep_row_en`` and ``rep_row_addr``, spare IO i drives
+``rep_col_en`` and ``rep_col_io``, and a disabled spare drives zeros. The
+pins are registers that change at the same edge as the repair register.
 
 Fail events
 -----------
 
 A fail event in cycle d (``fail_valid`` high) is taken when ENABLE is 1 in
-cycle d. It is registered at edge d and analysed at edge d + 1. Bits of
-``fail_bits`` at or above WIDTH are ignored, and an event without a failing
-bit is counted and changes nothing else. Status, count and solution reflect
-every event taken in cycle d or earlier from cycle d + 3 on.
+cycle d. It is registered at edge d, its lowest failing bits are found at
+edge d + 1 and it is analysed at edge d + 2. Bits of ``fail_bits`` at or
+above WIDTH are ignored, and an event without a failing bit is counted and
+changes nothing else. Status, count and solution in cycle c reflect exactly
+the events taken up to cycle c - 4. A source may report one address more
+than once (the memory BIST reports every failing read of every pass), and a
+repeated fail on a covered cell changes nothing.
 
 Analyzer
 --------
@@ -525,14 +565,19 @@ sub-analyzer fails. A whole word is decided in one cycle, so a fail on every
 cycle is analysed at full rate.
 
 The solution is the surviving sub-analyzer with the fewest enabled spares,
-then the lowest number. The analysis is unrepairable when every
-sub-analyzer has failed.
+then the lowest number, as a repair word in which an unused spare is a zero
+field and the spares loaded at CLEAR keep their slots. The analysis is
+unrepairable when every sub-analyzer has failed. While it is unrepairable,
+RH_SOL_LO, RH_SOL_HI and the used-spare fields of RH_STATUS read 0. Enabled
+spares of the repair register load at CLEAR as allocated even when two rows
+share an address or an IO index is WIDTH or more.
 
 Commands
 --------
 
-RH_CMD holds the commands. A write with more than one bit set sets CMD_ERR
-and does nothing else. A command acts at the edge e at which its write takes
+RH_CMD holds the commands. A write of 0 does nothing. A write with more than
+one bit set, or with any of bits 31:4 set, sets CMD_ERR and does nothing
+else. A command acts at the edge e at which its write takes
 effect.
 
 ==========  ===  ==========================================================
@@ -549,10 +594,12 @@ APPLY       3    copies the load register into the repair register
 ==========  ===  ==========================================================
 
 A command and a fail event that meet are ordered as follows. An event in
-cycle e is analysed after a CLEAR at edge e and is counted. An event taken
-in cycle e - 1, analysed at edge e, is discarded by that CLEAR and not
-counted. TRANSFER at edge e copies the solution of the events taken up to
-cycle e - 3. A write of ENABLE at edge e acts on events from cycle e + 1.
+cycle e is analysed after a CLEAR at edge e and is counted. The events taken
+in cycles e - 2 and e - 1, still in the pipeline at edge e, are discarded by
+that CLEAR and not counted. From cycle e + 1 status and solution show the
+cleared analysis, whose solution is the repair register with its disabled
+fields zeroed. TRANSFER at edge e copies the solution of the events taken up
+to cycle e - 4. A write of ENABLE at edge e acts on events from cycle e + 1.
 
 Repair host registers
 ---------------------
@@ -580,7 +627,9 @@ RH_ID holds R in bits 1:0, C in bits 3:2, ROW_W in bits 8:4, IO_W in bits
 REPAIRABLE (1), UNREPAIRABLE (2), ANALYZING (3, ENABLE is 1), TRANSFER_ERR
 (4), WRITE_ERR (5), CMD_ERR (6), the solution's rows used in bits 9:8, its
 IOs used in bits 11:10, and the saturating event count in bits 31:16.
-REPAIRABLE and UNREPAIRABLE are complements.
+REPAIRABLE and UNREPAIRABLE are complements. RH_CTRL keeps bit 0 only. A
+write to index 16, 19, 20, 21 or 26 to 31 sets WRITE_ERR, and so does a
+write to an index from 0 to 15 that is not a broadcast.
 
 Fuses
 =====
@@ -619,14 +668,40 @@ pins:
    that node of RH_LOAD_LO and RH_LOAD_HI (LENGTH 2) with its repair word;
 4. a broadcast REG_WRITE of RH_CMD with APPLY.
 
-An interrupted slot, a slot with bad parity and a slot naming a node that is
-not a repair host are skipped and set INTERRUPTED, PARITY_ERR and NODE_ERR.
-``repair_done`` falls when a load starts and rises in the cycle in which the
-last word of the APPLY packet is on ``out_data``. Each repair register
-therefore changes once per load, to its last record. The end of the list is
-the first blank slot, or the slot count when there is none. A load takes at
-most ``(RDLAT + 1)·FUSE_WORDS + (5 + 3·SLOTS)·32/W + N + 32`` cycles from its
-start to ``repair_done``.
+Each skipped slot sets one flag: a slot that is not blank with valid 0 sets
+INTERRUPTED, a valid slot with bad parity sets PARITY_ERR, and otherwise a
+slot naming a node that is not a repair host (0, 31, N + 1 to 30 or a scan
+host) sets NODE_ERR. A record carries the slot's RWMAX-bit repair word with
+zeros above it.
+
+``load_active`` is high during reset and from the first cycle of a load
+until the cycle in which ``repair_done`` rises, so ingress words are dropped
+until the cycle before ``repair_done`` rises and accepted from that cycle
+on. ``repair_done`` rises in the cycle in which the last word of the APPLY
+packet is on ``out_data``. The first injected word comes in the second
+cycle of the load, and gaps in the injected stream occur only while the next
+slot is read. Each repair register therefore changes once per load, to its
+last record. The end of the list is the first blank slot, or the slot count
+when there is none.
+
+A load takes at most ``(RDLAT + 1)·FUSE_WORDS + (5 + 3·SLOTS)·32/W + N + 32``
+cycles from its first cycle to ``repair_done``. With WPR = 32/W and K = 1
+when S is above 32 (else 0), the design takes exactly
+``max(7 + RDLAT + K, 3·WPR + 1) + 2·WPR + N + 2`` cycles on a blank array and
+``max(6 + RDLAT + K, 3·WPR + 1) + (3·R + 2)·WPR + N + 2`` cycles for R
+records with none skipped. The following table gives the figures of each
+row, measured by the top-level tests (``make test``).
+
+======  =====  ====================  ====================  =====
+CONFIG  Blank  Every slot a record   Every slot skipped    Bound
+======  =====  ====================  ====================  =====
+0       38     559 (87 records)      192                   970
+1       33     297                   52                    358
+2       25     156                   46                    232
+3       22     87                    46                    145
+4       25     210                   62                    333
+5       26     122                   28                    159
+======  =====  ====================  ====================  =====
 
 Program
 -------
@@ -637,8 +712,19 @@ check that it is blank and moves on to the next one when it is not. When no
 blank slot is left, FULL is set and nothing is blown. Otherwise it blows the
 record's 1 bits one at a time in ascending order, the valid bit last, reads
 the slot back and sets VERIFY_FAIL when it differs. The end of the list
-moves past the slot, FUSE_SLOT takes its number and DONE is set. A program
-never changes a repair register, and RELOAD applies the new record.
+moves past the slot, FUSE_SLOT takes its number and DONE is set, with or
+without VERIFY_FAIL. A program never changes a repair register, and RELOAD
+applies the new record.
+
+PROGRAM starts in the cycle after its write and takes FUSE_NODE, FUSE_REC
+and FUSE_PULSE then, and BUSY is high from that cycle. It is not refused for
+a node that is not a repair host. Each 1 bit takes FUSE_PULSE + 3 cycles
+(address, pulse, hold, next address) and each 0 bit one cycle, with exactly
+one cycle of setup and hold. The end of the list moves past every slot that
+the blank check steps over, so after FULL it equals the slot count. With the
+end at the slot count, FULL is set at once without a read. FULL sets neither
+DONE nor FUSE_SLOT. A reset before the first bit of a record is blown leaves
+the slot blank.
 
 RELOAD or PROGRAM while the controller is busy is refused and sets
 REFUSED. A FUSE_CMD write with both bits set is refused too. A reset ends a
@@ -652,9 +738,15 @@ FUSE_CMD holds RELOAD (bit 0) and PROGRAM (bit 1). FUSE_STATUS holds BUSY
 (bit 0, RO), LOADED (1, RO, equal to ``repair_done``) and these sticky bits,
 cleared by writing 1: DONE (2), VERIFY_FAIL (3), FULL (4), REFUSED (5),
 INTERRUPTED (6), PARITY_ERR (7), NODE_ERR (8) and WRITE_ERR (9). Bits 23:16
-hold the records applied by the last load. FUSE_PULSE holds the pulse width
-in bits 15:0, and a write of 0 is refused and sets WRITE_ERR. FUSE_END holds
-the end of the list in bits 15:0 and the slot count in bits 31:16.
+count the records injected since the last load started, overridden records
+included, and saturate at 255. FUSE_PULSE holds the pulse width in bits
+15:0, and a write of 0 is refused and sets WRITE_ERR. FUSE_END holds the end
+of the list in bits 15:0 and the slot count in bits 31:16. FUSE_NODE holds
+bits 4:0, FUSE_REC_LO and FUSE_REC_HI hold the RWMAX bits of a slot's repair
+word, other bits read 0, and FUSE_CMD bits 31:2 are ignored. A write to
+FUSE_END, FUSE_SLOT or an index from 24 to 31 is ignored and sets WRITE_ERR
+of FUSE_STATUS. Writes to its read-only bits are ignored without a flag, and
+a sticky bit set in the cycle of its clearing write stays set.
 
 Fuse port timing
 ----------------
@@ -679,7 +771,9 @@ Integration rules
   ``por_start`` from ``repair_done`` is enough, because a rising edge starts
   it.
 * A fail event source drives at most one event per cycle per repair host,
-  in ``clk``.
+  in ``clk``. The memory BIST's fail event of a port lasts one cycle and
+  reports every failing read of every pass, reruns included, so a repair
+  host sees repeated events for one address.
 * A tester stream begins with SYNC, waits for ``repair_done`` after a reset
   or RELOAD, and sends two frames after its last pattern.
 * A core shifts all its chains at a rising edge of ``clk`` with
@@ -710,34 +804,46 @@ reg_rdata     32     value of register reg_idx in this cycle, from the target
 
 The root registers serve indices 0 to 15 of node 0 and the fuse controller
 indices 16 to 31. A host ignores a broadcast write outside its own index
-range without a flag and flags any other write it cannot take.
+range without a flag and flags any other write it cannot take. The scan host
+and the fuse controller have no side effect on a read, so they do not use
+``reg_rd``. A scan node contains the field unit ``ast_psn_field``, and the
+node has a second parameter, ``FAIL_COUNT_W``, the width of SH_FAIL_COUNT
+(16, smaller only in unit tests).
 
 The node's ports are these, with parameters ``NODE_ID``, ``DESC`` (the
 node's descriptor) and ``W``.
 
-================  =====  ====  ================================================
-Port              Dir    Width Description
-================  =====  ====  ================================================
-clk, rst_n        in     1     clock and synchronized reset
-in_valid          in     1     word valid from the previous stage
-in_data           in     W     word from the previous stage
-in_sb             in     25    sideband from the previous stage
-out_valid         out    1     registered word valid
-out_data          out    W     registered word, with inserted data
-out_sb            out    25    registered sideband
-scan_en           out    1     scan host pins, low for a repair host
+================  =====  =====  ================================================
+Port              Dir    Width  Description
+================  =====  =====  ================================================
+clk, rst_n        in     1      clock and synchronized reset
+in_valid          in     1      word valid from the previous stage
+in_data           in     W      word from the previous stage
+in_sb             in     25     sideband from the previous stage
+out_valid         out    1      registered word valid
+out_data          out    W      registered word, with inserted data
+out_sb            out    25     registered sideband
+scan_en           out    1      scan host pins, low for a repair host
 scan_shift        out    1
 capture_en        out    1
 scan_in           out    32
 scan_out          in     32
-fail_valid        in     1     repair host pins, unused for a scan host
+fail_valid        in     1      repair host pins, unused for a scan host
 fail_addr         in     16
 fail_bits         in     72
 rep_row_en        out    2
 rep_row_addr      out    32
 rep_col_en        out    2
 rep_col_io        out    14
-================  =====  ====  ================================================
+================  =====  =====  ================================================
+
+The root registers give the ingress ``frame_last_word`` (P - 1),
+``frame_shift_last`` (L - 1) and ``frame_pattern_last`` (L + C - 1), which
+are registers updated when FRAME is written, and take one-cycle error pulses
+from the ingress (``err_crc``, ``err_opcode``, ``err_bcast_read``,
+``err_length``, ``err_absent`` and ``err_drop``), set in ROOT_STATUS at the
+end of that cycle. Indices 16 to 31 pass to the fuse controller with
+``reg_wr`` and ``reg_rd`` gated by bit 4 of ``reg_idx``.
 
 ``ast_psn_repair_host`` has parameters ``NODE_ID`` and ``DESC``, the
 register interface as a target (``reg_rdata`` an output) and the repair
@@ -749,5 +855,6 @@ target, the fuse pins, ``repair_done`` and the injection port:
 and ``inj_data`` (W bits). An injected word in cycle k takes the place of
 the pins at the ingress register, so it is on the egress pins in cycle
 ``k + N + 3``. ``inj_valid`` is low in the first cycle in which
-``load_active`` is high. The ingress enters the SYNC search in that cycle
-and in the first cycle after ``load_active`` falls.
+``load_active`` is high, and ``load_active`` is the complement of
+``repair_done``. The ingress enters the SYNC search in the first cycle in
+which ``load_active`` is high and in the first cycle after it falls.
