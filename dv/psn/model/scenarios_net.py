@@ -2,7 +2,7 @@
 # scenarios_net.py : top-level scenarios of the network, registers and scan
 # ============================================================================
 from psnmodel import packets as pk
-from psnmodel.scenario import PatternBuilder, scan_host_setup
+from psnmodel.scenario import PatternBuilder, ScenarioError, scan_host_setup
 
 MASK32 = 0xFFFFFFFF
 
@@ -825,6 +825,24 @@ def scan_format_lowered(s):
     s.scan(builder.partial(c + 6), p, restart=True)
     s.frame_format(p, c, 2)
     s.scan(builder.partial(3 * (2 + c)), p)
+    s.idle(40)
+    for h in hosts:
+        s.reg_read(scan_node(s, h), pk.R_SH_STATUS, 2)
+
+
+def scan_reset_format(s):
+    """Patterns with the frame format of reset (P = 1, L = 1, C = 2), which
+    no FRAME write has changed, and the shortest capture sequence."""
+    default_cores(s, 1)
+    s.boot()
+    hosts, end = scan_layout(s, 0)
+    if frame_words_for(s, end) != 1:
+        raise ScenarioError('the fields do not fit one word')
+    for h, spec in hosts.items():
+        scan_host_setup(s, h, spec['offset'], 0, settle=0, wait=1)
+    s.idle(4)
+    builder = PatternBuilder(s, 1, 2, 1, hosts)
+    s.scan(builder.patterns(6) + builder.partial(2), 1, restart=True)
     s.idle(40)
     for h in hosts:
         s.reg_read(scan_node(s, h), pk.R_SH_STATUS, 2)

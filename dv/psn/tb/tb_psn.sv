@@ -527,11 +527,13 @@ module tb_psn #(
     int wait_load;
     int wait_model;
     int wait_deadline;
+    int wait_start;
     line = 0;
     waiting = 1'b0;
     wait_load = 0;
     wait_model = 0;
     wait_deadline = 0;
+    wait_start = -1;
     while (!stim_done) begin
       @(negedge clk);
       drive_idle();
@@ -551,6 +553,9 @@ module tb_psn #(
                        wait_deadline
                        ));
           else checks++;
+          if (wait_start >= 0)
+            $display("tb_psn: load %0d took %0d cycles from its first cycle to repair_done, bound %0d",
+                     wait_load, rise_cycle[wait_load] - wait_start, wait_deadline - wait_start);
         end else begin
           if (cycle > wait_deadline + 1000)
             $fatal(1, "tb_psn: watchdog, repair_done %0d never rose", wait_load);
@@ -588,9 +593,13 @@ module tb_psn #(
             waiting = 1'b1;
             wait_load = stim_a[line];
             wait_model = stim_b[line];
-            if (stim_c[line] >= 0)
-              wait_deadline = stim_c[line] + skew[segment] + int'(stim_x[line]);
-            else wait_deadline = cycle + int'(stim_x[line]) + 2 * LATENCY;
+            if (stim_c[line] >= 0) begin
+              wait_start    = stim_c[line] + skew[segment];
+              wait_deadline = wait_start + int'(stim_x[line]);
+            end else begin
+              wait_start    = -1;
+              wait_deadline = cycle + int'(stim_x[line]) + 2 * LATENCY;
+            end
           end
           ST_END:  stim_done = 1'b1;
           default: $fatal(1, "tb_psn: bad stimulus code %0d", stim_op[line]);

@@ -129,3 +129,5 @@ PSN_TOP_TESTS      += reset_release_drop
 PSN_CONFIG_reset_release_drop = 1
 PSN_TOP_TESTS      += scan_format_lowered
 PSN_CONFIG_scan_format_lowered = 2
+PSN_TOP_TESTS      += scan_reset_format
+PSN_CONFIG_scan_reset_format = 2

@@ -56,6 +56,7 @@ class ScanHostModel:
         self.responses = {}
         self.shift_at = {}
         self.seq = None
+        self.ending_seq = None
         self.edge_actions = {}
         self.pending_write = None
         self.segment = 0
@@ -122,6 +123,7 @@ class ScanHostModel:
             self.ctrl = value & 3
             if not self.enabled:
                 self.seq = None
+                self.ending_seq = None
         elif idx == pk.R_SH_OFFSET:
             self.offset = value & 0x7FF
         elif idx == pk.R_SH_CAPTURE:
@@ -193,7 +195,9 @@ class ScanHostModel:
             wait = (self.capture >> 8) & 0xFF
             t = cycle
             total = 2 * settle + wait + 1
-            # low from, capture cycle, low to, end
+            # low from, capture cycle, low to, end; a sequence whose last
+            # cycle is this one still holds scan_en low in it
+            self.ending_seq = self.seq
             self.seq = (t + 2, t + 2 + settle, t + 2 + settle + wait,
                         t + 1 + total)
 
@@ -204,7 +208,8 @@ class ScanHostModel:
         shift = self.shift_at.get(cycle)
         scan_shift = 1 if shift else 0
         scan_in = shift['scan_in'] if shift else 0
-        in_low = bool(self.seq and self.seq[0] <= cycle <= self.seq[2])
+        in_low = any(seq and seq[0] <= cycle <= seq[2]
+                     for seq in (self.seq, self.ending_seq))
         scan_en = 1 if self.enabled and not in_low else 0
         capture_en = 1 if (self.enabled and self.seq
                            and cycle == self.seq[1]) else 0
@@ -239,6 +244,7 @@ class ScanHostModel:
             self._at_edge(cycle + 1, ('shift', shift['compare'], response))
         if self.seq and cycle >= self.seq[3]:
             self.seq = None
+        self.ending_seq = None
 
         for action in self.edge_actions.pop(cycle, []):
             self._apply(action)
