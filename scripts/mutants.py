@@ -39,6 +39,7 @@ BUILD = ROOT / "build" / "mutants"
 RANDOM_SEED = b"ast_mutants_1"
 UNIT_PREFIX = "ast_"
 RTL_FOLDER = "rtl"
+EQUIV_OPTIONS = ""
 MAX_JOBS = 6
 
 # Files and folders the test recipes read besides rtl/
@@ -563,10 +564,13 @@ def module_files(folder, top):
     files, pending = [], [top]
     while pending:
         name = pending.pop()
-        path = folder / RTL_FOLDER / f"{name}.v"
-        if f"{RTL_FOLDER}/{name}.v" in files or not path.exists():
+        # a block may use a wrapper of the shared rtl/ folder
+        found = [f"{base}/{name}.v" for base in dict.fromkeys((RTL_FOLDER, "rtl"))
+                 if (folder / base / f"{name}.v").exists()]
+        if not found or found[0] in files:
             continue
-        files.append(f"{RTL_FOLDER}/{name}.v")
+        path = folder / found[0]
+        files.append(found[0])
         pending += INSTANCE.findall(path.read_text())
     return files
 
@@ -577,11 +581,14 @@ def prove_equivalent(folder, snapshot, row, timeout):
     golden = folder / "golden"
     shutil.copytree(snapshot, golden / "rtl")
     files = module_files(golden, top)
+    # Wires that drive nothing are purged before the match, so a changed bit
+    # that no register or output reads does not count against equivalence.
     steps = []
     for name, base in (("gold", golden), ("gate", folder)):
         paths = " ".join(str(base / file) for file in files)
-        steps += [f"read_slang -I {base / RTL_FOLDER} -I {base / RTL_FOLDER / 'cfg'} {paths} --top {top}",
-                  "proc", "memory", "opt_clean",
+        steps += [f"read_slang -I {base / RTL_FOLDER} -I {base / RTL_FOLDER / 'cfg'} {paths} --top {top}"
+                  f"{EQUIV_OPTIONS}",
+                  "proc", "memory", "opt_clean -purge",
                   "async2sync", "flatten", f"rename {top} {name}", f"design -stash {name}"]
     steps += ["design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate",
               "equiv_make gold gate equiv", "hierarchy -top equiv", "equiv_simple", "equiv_induct",
@@ -873,6 +880,8 @@ BLOCKS = {
         "RANDOM_SEED": b"ast_psn_mutants_1",
         "UNIT_PREFIX": "ast_",
         "RTL_FOLDER": "rtl/psn",
+        # the top is proved on the three-node row, small enough to finish
+        "EQUIV_OPTIONS": " -G CONFIG=5",
         "UNIT_TEST": PSN_UNIT_TEST,
         "TOP_UNITS": {"psn_ingress", "psn_fuse", "psn"},
         "KEYWORD_TEST": PSN_KEYWORD_TEST,
