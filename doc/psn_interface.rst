@@ -689,19 +689,20 @@ cycles from its first cycle to ``repair_done``. With WPR = 32/W and K = 1
 when S is above 32 (else 0), the design takes exactly
 ``max(7 + RDLAT + K, 3·WPR + 1) + 2·WPR + N + 2`` cycles on a blank array and
 ``max(6 + RDLAT + K, 3·WPR + 1) + (3·R + 2)·WPR + N + 2`` cycles for R
-records with none skipped. The following table gives the figures of each
-row, measured by the top-level tests (``make test``).
+records with none skipped. The following table gives the load times after
+a reset measured by the top-level tests, which print every such load
+(``make test``). Rows whose full array no test loads are left blank there.
 
-======  =====  ====================  ====================  =====
-CONFIG  Blank  Every slot a record   Every slot skipped    Bound
-======  =====  ====================  ====================  =====
-0       38     559 (87 records)      192                   970
-1       33     297                   52                    358
-2       25     156                   46                    232
-3       22     87                    46                    145
-4       25     210                   62                    333
-5       26     122                   28                    159
-======  =====  ====================  ====================  =====
+======  =====  ===================  =====
+CONFIG  Blank  Every slot a record  Bound
+======  =====  ===================  =====
+0       38     559 (87 records)     970
+1       33     297 (22 records)     358
+2       25                          232
+3       22                          145
+4       25                          333
+5       26     122 (8 records)      159
+======  =====  ===================  =====
 
 Program
 -------
