@@ -86,7 +86,7 @@ PSN_TOP_CONFIGS := $(sort $(foreach test,$(PSN_TOP_TESTS),$(PSN_CONFIG_$(test)))
 PSN_TESTS := $(PSN_UNIT_DIRS:%=psn.unit.%) $(PSN_UNIT_DIRS:%=psn.vunit.%) \
              $(PSN_TOP_TESTS:%=psn.top.%) $(PSN_TOP_TESTS:%=psn.vtop.%) \
              $(PSN_SYS_TESTS:%=psn.sys.%) $(PSN_SYS_TESTS:%=psn.vsys.%) \
-             psn.model.pytest psn.elab.refused
+             psn.model.pytest psn.model.regs_header psn.elab.refused
 ifeq ($(PSN_UNIT_DIRS),)
 PSN_TESTS += psn.unit.none
 endif
@@ -165,6 +165,9 @@ $(foreach test,$(PSN_SYS_TESTS),$(eval $(TEST_DIR)/psn.vsys.$(test).result: $(PS
 # ----------------------------------------------------------------------------
 $(TEST_DIR)/psn.model.pytest.result: FORCE
 	$(call run_test,psn.model.pytest,$(PYTEST) dv/psn/model,$(if $(wildcard dv/psn/model/test_*.py),,dv/psn/model holds no tests),)
+
+$(TEST_DIR)/psn.model.regs_header.result: FORCE
+	$(call run_test,psn.model.regs_header,sh -c '$(PYTHON) scripts/gen_psn_regs_h.py -o $(TEST_DIR)/ast_psn_regs.h && diff -u sw/ast_psn_regs.h $(TEST_DIR)/ast_psn_regs.h',,)
 
 # A row with more than 30 nodes must stop elaboration and name the limit.
 $(TEST_DIR)/psn.elab.refused.result: FORCE
