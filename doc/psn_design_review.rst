@@ -43,7 +43,7 @@ The findings are listed below.
      - P = 1 and C = 2 at full rate left scan enable low at one edge only, so the core's launch and capture pulses became a shift, the response was lost and later unloads were off by one bit.
      - medium
      - Each scan host times its core's capture sequence from its own registers (settle, capture enable, pulse wait, settle). A shift frame that ends inside the sequence is flagged and not shifted.
-     - psn.top.pr3_capture_too_short, psn.top.pr3_capture_long_enough, psn.unit.scan_host
+     - psn.top.pr3_capture_too_short, psn.top.pr3_capture_long_enough, psn.top.scan_reset_format, psn.unit.scan_host
    * - PR4
      - A tester stream that started during a fuse load lost its header, and the root decoded frame words as a header. With an 8-bit CRC one such header in 256 was accepted and could write a repair register or start a fuse program.
      - medium
