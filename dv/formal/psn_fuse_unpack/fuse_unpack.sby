@@ -63,6 +63,7 @@ load_cover: prep -top fv_fuse_load
 [files]
 ../../../rtl/psn/ast_psn_defs.vh
 ../../../rtl/psn/ast_psn_cfg_fn.vh
+../../../rtl/psn/ast_psn_crc_fn.vh
 ../../../rtl/psn/cfg/ast_psn_cfg.vh
 ../../../rtl/psn/ast_psn_fuse_unpack.v
 ../../../rtl/psn/ast_psn_fuse_inject.v
