@@ -30,6 +30,14 @@ LINT_SLANG_TOP       := --top
 LINT_SLANG_PARAM     := -G
 
 # ----------------------------------------------------------------------------
+# Formatting
+# ----------------------------------------------------------------------------
+# The settings file is the house style, and --verify exits non-zero on a file
+# that the formatter would change.
+FORMAT          := verible-verilog-format
+FORMAT_FLAGS    := --flagfile=rtl/verible_format.flags --verify
+
+# ----------------------------------------------------------------------------
 # Synthesis lint
 # ----------------------------------------------------------------------------
 ELAB_LINT       := gatesyn lint
@@ -37,6 +45,10 @@ ELAB_LINT_FLAGS := --rules chip --no-latches
 ELAB_LINT_TOP   := --top
 ELAB_LINT_PARAM := -G
 ELAB_LINT_LIST  := -f
+# Warning codes that fail the step. SV-276 is a part select or index whose
+# range can pass the end of its vector (tools/README.rst gives the message).
+ELAB_FAIL_CODES := SV-276
+ELAB_FAIL_MATCH  = $(foreach code,$(ELAB_FAIL_CODES),-e '\[$(code)\]')
 
 # ----------------------------------------------------------------------------
 # Formal
