@@ -29,7 +29,11 @@ REGS_HEADER    := sw/ast_mbist_regs.h
 
 RTL_SOURCES = $(filter-out +% -%,$(shell cat $(RTL_LIST) 2>/dev/null))
 
-.PHONY: all lint elab test formal header clean rtl-present test-results formal-results FORCE
+# RTL of both blocks and the geometry tables that replace rtl/cfg
+FORMAT_FILES = $(sort $(wildcard rtl/*.v rtl/*.vh rtl/cfg/*.vh rtl/psn/*.v rtl/psn/*.vh \
+                 rtl/psn/cfg/*.vh syn/include/*.vh syn/layout/include/*.vh dv/include/*.vh))
+
+.PHONY: all lint elab test formal header clean rtl-present format-check test-results formal-results FORCE
 all: lint test elab
 
 # ----------------------------------------------------------------------------
@@ -44,11 +48,25 @@ rtl-present:
 	exit $$missing
 
 # ----------------------------------------------------------------------------
+# Format check
+# ----------------------------------------------------------------------------
+format-check:
+	@command -v $(FORMAT) > /dev/null || { echo "FAIL format: $(FORMAT) not found"; exit 1; }
+	@test -f rtl/verible_format.flags || { echo "FAIL format: missing rtl/verible_format.flags"; exit 1; }
+	@changed=0; \
+	for file in $(FORMAT_FILES); do \
+	  $(FORMAT) $(FORMAT_FLAGS) $$file > /dev/null 2>&1 || { echo "  not formatted: $$file"; changed=$$((changed + 1)); }; \
+	done; \
+	if [ $$changed -eq 0 ]; then echo "PASS format of $(words $(FORMAT_FILES)) RTL files"; \
+	else echo "FAIL format: $$changed of $(words $(FORMAT_FILES)) RTL files"; exit 1; fi
+
+# ----------------------------------------------------------------------------
 # Lint of every production cluster
 # ----------------------------------------------------------------------------
 lint: rtl-present
 	@mkdir -p $(LINT_DIR)
 	@status=0; \
+	$(MAKE) --no-print-directory format-check || status=1; \
 	for cluster in $(LINT_CLUSTERS); do \
 	  log=$(LINT_DIR)/verilator_cluster$$cluster.log; \
 	  if $(LINT_VERILATOR) $(LINT_VERILATOR_FLAGS) $(LINT_VERILATOR_TOP) $(RTL_TOP) \
@@ -80,6 +98,9 @@ elab: rtl-present
 	if $(ELAB_LINT) $(ELAB_LINT_TOP) $(RTL_TOP) $(ELAB_LINT_FLAGS) \
 	     $(ELAB_LINT_PARAM)CLUSTER=$(ELAB_CLUSTER) $(ELAB_LINT_LIST) $(RTL_LIST) > $$log 2>&1; then \
 	  echo "PASS synthesis lint cluster $(ELAB_CLUSTER)"; grep -i 'warning' $$log || true; \
+	  if grep -q $(ELAB_FAIL_MATCH) $$log; then \
+	    echo "FAIL synthesis lint cluster $(ELAB_CLUSTER): a warning of class $(ELAB_FAIL_CODES)"; status=1; \
+	  fi; \
 	else \
 	  echo "FAIL synthesis lint cluster $(ELAB_CLUSTER) ($$log)"; tail -n 30 $$log; status=1; \
 	fi; \

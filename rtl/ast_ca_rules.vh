@@ -18,12 +18,12 @@ function [AST_CA_MAX_W-1:0] ast_ca_rule;
   input [4:0] width;
   begin
     case (width)
-      5'd4:  ast_ca_rule = 16'h0005;
-      5'd5:  ast_ca_rule = 16'h0001;
-      5'd6:  ast_ca_rule = 16'h0001;
-      5'd7:  ast_ca_rule = 16'h0004;
-      5'd8:  ast_ca_rule = 16'h0006;
-      5'd9:  ast_ca_rule = 16'h0001;
+      5'd4: ast_ca_rule = 16'h0005;
+      5'd5: ast_ca_rule = 16'h0001;
+      5'd6: ast_ca_rule = 16'h0001;
+      5'd7: ast_ca_rule = 16'h0004;
+      5'd8: ast_ca_rule = 16'h0006;
+      5'd9: ast_ca_rule = 16'h0001;
       5'd10: ast_ca_rule = 16'h0042;
       5'd11: ast_ca_rule = 16'h0001;
       5'd12: ast_ca_rule = 16'h0044;
@@ -43,12 +43,12 @@ function [AST_CA_MAX_W-1:0] ast_ca_last;
   input [4:0] width;
   begin
     case (width)
-      5'd4:  ast_ca_last = 16'h000a;
-      5'd5:  ast_ca_last = 16'h0015;
-      5'd6:  ast_ca_last = 16'h002a;
-      5'd7:  ast_ca_last = 16'h0057;
-      5'd8:  ast_ca_last = 16'h00ab;
-      5'd9:  ast_ca_last = 16'h0155;
+      5'd4: ast_ca_last = 16'h000a;
+      5'd5: ast_ca_last = 16'h0015;
+      5'd6: ast_ca_last = 16'h002a;
+      5'd7: ast_ca_last = 16'h0057;
+      5'd8: ast_ca_last = 16'h00ab;
+      5'd9: ast_ca_last = 16'h0155;
       5'd10: ast_ca_last = 16'h02ab;
       5'd11: ast_ca_last = 16'h0555;
       5'd12: ast_ca_last = 16'h0aaa;

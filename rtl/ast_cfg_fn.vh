@@ -25,7 +25,9 @@ function integer ast_port_words;
   input [AST_MAX_PORTS*AST_CFG_WORDS_W-1:0] table_words;
   input integer port;
   begin
-    ast_port_words = {{(32 - AST_CFG_WORDS_W){1'b0}}, table_words[port*AST_CFG_WORDS_W+:AST_CFG_WORDS_W]};
+    ast_port_words = {
+      {(32 - AST_CFG_WORDS_W) {1'b0}}, table_words[port*AST_CFG_WORDS_W+:AST_CFG_WORDS_W]
+    };
   end
 endfunction
 
@@ -33,7 +35,9 @@ function integer ast_port_cmux;
   input [AST_MAX_PORTS*AST_CFG_CMUX_W-1:0] table_cmux;
   input integer port;
   begin
-    ast_port_cmux = {{(32 - AST_CFG_CMUX_W){1'b0}}, table_cmux[port*AST_CFG_CMUX_W+:AST_CFG_CMUX_W]};
+    ast_port_cmux = {
+      {(32 - AST_CFG_CMUX_W) {1'b0}}, table_cmux[port*AST_CFG_CMUX_W+:AST_CFG_CMUX_W]
+    };
   end
 endfunction
 
@@ -41,7 +45,9 @@ function integer ast_port_width;
   input [AST_MAX_PORTS*AST_CFG_WIDTH_W-1:0] table_width;
   input integer port;
   begin
-    ast_port_width = {{(32 - AST_CFG_WIDTH_W){1'b0}}, table_width[port*AST_CFG_WIDTH_W+:AST_CFG_WIDTH_W]};
+    ast_port_width = {
+      {(32 - AST_CFG_WIDTH_W) {1'b0}}, table_width[port*AST_CFG_WIDTH_W+:AST_CFG_WIDTH_W]
+    };
   end
 endfunction
 
@@ -49,7 +55,7 @@ function integer ast_port_lat;
   input [AST_MAX_PORTS*AST_CFG_LAT_W-1:0] table_lat;
   input integer port;
   begin
-    ast_port_lat = {{(32 - AST_CFG_LAT_W){1'b0}}, table_lat[port*AST_CFG_LAT_W+:AST_CFG_LAT_W]};
+    ast_port_lat = {{(32 - AST_CFG_LAT_W) {1'b0}}, table_lat[port*AST_CFG_LAT_W+:AST_CFG_LAT_W]};
   end
 endfunction
 
@@ -57,7 +63,9 @@ function integer ast_port_group;
   input [AST_MAX_PORTS*AST_CFG_GROUP_W-1:0] table_group;
   input integer port;
   begin
-    ast_port_group = {{(32 - AST_CFG_GROUP_W){1'b0}}, table_group[port*AST_CFG_GROUP_W+:AST_CFG_GROUP_W]};
+    ast_port_group = {
+      {(32 - AST_CFG_GROUP_W) {1'b0}}, table_group[port*AST_CFG_GROUP_W+:AST_CFG_GROUP_W]
+    };
   end
 endfunction
 
@@ -73,8 +81,8 @@ function [AST_MAX_PORTS-1:0] ast_group_ports;
   begin
     ast_group_ports = {AST_MAX_PORTS{1'b0}};
     for (port = 0; port < num_ports; port = port + 1)
-      if ({{(32 - AST_CFG_GROUP_W){1'b0}}, table_group[port*AST_CFG_GROUP_W+:AST_CFG_GROUP_W]} == group)
-        ast_group_ports[port] = 1'b1;
+    if ({{(32 - AST_CFG_GROUP_W){1'b0}}, table_group[port*AST_CFG_GROUP_W+:AST_CFG_GROUP_W]} == group)
+      ast_group_ports[port] = 1'b1;
   end
 endfunction
 
@@ -89,7 +97,7 @@ function integer ast_group_lat;
   begin
     ast_group_lat = 0;
     for (port = 0; port < num_ports; port = port + 1) begin
-      lat = {{(32 - AST_CFG_LAT_W){1'b0}}, table_lat[port*AST_CFG_LAT_W+:AST_CFG_LAT_W]};
+      lat = {{(32 - AST_CFG_LAT_W) {1'b0}}, table_lat[port*AST_CFG_LAT_W+:AST_CFG_LAT_W]};
       if ({{(32 - AST_CFG_GROUP_W){1'b0}}, table_group[port*AST_CFG_GROUP_W+:AST_CFG_GROUP_W]} == group && lat > ast_group_lat)
         ast_group_lat = lat;
     end
@@ -106,8 +114,10 @@ function integer ast_group_words;
   begin
     ast_group_words = 0;
     for (port = num_ports - 1; port >= 0; port = port - 1)
-      if ({{(32 - AST_CFG_GROUP_W){1'b0}}, table_group[port*AST_CFG_GROUP_W+:AST_CFG_GROUP_W]} == group)
-        ast_group_words = {{(32 - AST_CFG_WORDS_W){1'b0}}, table_words[port*AST_CFG_WORDS_W+:AST_CFG_WORDS_W]};
+    if ({{(32 - AST_CFG_GROUP_W){1'b0}}, table_group[port*AST_CFG_GROUP_W+:AST_CFG_GROUP_W]} == group)
+      ast_group_words = {
+        {(32 - AST_CFG_WORDS_W) {1'b0}}, table_words[port*AST_CFG_WORDS_W+:AST_CFG_WORDS_W]
+      };
   end
 endfunction
 
@@ -121,7 +131,9 @@ function integer ast_group_cmux;
   begin
     ast_group_cmux = 1;
     for (port = num_ports - 1; port >= 0; port = port - 1)
-      if ({{(32 - AST_CFG_GROUP_W){1'b0}}, table_group[port*AST_CFG_GROUP_W+:AST_CFG_GROUP_W]} == group)
-        ast_group_cmux = {{(32 - AST_CFG_CMUX_W){1'b0}}, table_cmux[port*AST_CFG_CMUX_W+:AST_CFG_CMUX_W]};
+    if ({{(32 - AST_CFG_GROUP_W){1'b0}}, table_group[port*AST_CFG_GROUP_W+:AST_CFG_GROUP_W]} == group)
+      ast_group_cmux = {
+        {(32 - AST_CFG_CMUX_W) {1'b0}}, table_cmux[port*AST_CFG_CMUX_W+:AST_CFG_CMUX_W]
+      };
   end
 endfunction

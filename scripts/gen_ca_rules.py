@@ -168,7 +168,7 @@ def render(table):
         "    case (width)",
     ]
     for width, entry in table.items():
-        lines.append(f"      {case_label(width):<7}ast_ca_rule = 16'h{entry['rule']:0{hex_digits}x};")
+        lines.append(f"      {case_label(width)} ast_ca_rule = 16'h{entry['rule']:0{hex_digits}x};")
     lines += [
         "      default: ast_ca_rule = 16'h0000;",
         "    endcase",
@@ -185,7 +185,7 @@ def render(table):
         "    case (width)",
     ]
     for width, entry in table.items():
-        lines.append(f"      {case_label(width):<7}ast_ca_last = 16'h{entry['last']:0{hex_digits}x};")
+        lines.append(f"      {case_label(width)} ast_ca_last = 16'h{entry['last']:0{hex_digits}x};")
     lines += [
         "      default: ast_ca_last = 16'h0000;",
         "    endcase",

@@ -7,18 +7,18 @@
 // ----------------------------------------------------------------------------
 // Descriptor fields
 // ----------------------------------------------------------------------------
-localparam integer AST_PSN_DESC_W          = 42;
-localparam integer AST_PSN_DESC_KIND_LSB   = 0;
+localparam integer AST_PSN_DESC_W = 42;
+localparam integer AST_PSN_DESC_KIND_LSB = 0;
 localparam integer AST_PSN_DESC_CHAINS_LSB = 2;
-localparam integer AST_PSN_DESC_WORDS_LSB  = 8;
-localparam integer AST_PSN_DESC_CMUX_LSB   = 25;
-localparam integer AST_PSN_DESC_WIDTH_LSB  = 31;
-localparam integer AST_PSN_DESC_ROWS_LSB   = 38;
-localparam integer AST_PSN_DESC_COLS_LSB   = 40;
+localparam integer AST_PSN_DESC_WORDS_LSB = 8;
+localparam integer AST_PSN_DESC_CMUX_LSB = 25;
+localparam integer AST_PSN_DESC_WIDTH_LSB = 31;
+localparam integer AST_PSN_DESC_ROWS_LSB = 38;
+localparam integer AST_PSN_DESC_COLS_LSB = 40;
 
-localparam integer AST_PSN_NODE_NONE       = 0;
-localparam integer AST_PSN_NODE_SCAN       = 1;
-localparam integer AST_PSN_NODE_REPAIR     = 2;
+localparam integer AST_PSN_NODE_NONE = 0;
+localparam integer AST_PSN_NODE_SCAN = 1;
+localparam integer AST_PSN_NODE_REPAIR = 2;
 
 // ----------------------------------------------------------------------------
 // Builders
@@ -124,8 +124,15 @@ endfunction
 
 function integer ast_psn_rw;
   input [AST_PSN_DESC_W-1:0] desc;
-  ast_psn_rw = ast_psn_rows(desc) * (1 + ast_psn_row_w(desc)) +
-               ast_psn_cols(desc) * (1 + ast_psn_io_w(desc));
+  ast_psn_rw = ast_psn_rows(
+      desc
+  ) * (1 + ast_psn_row_w(
+      desc
+  )) + ast_psn_cols(
+      desc
+  ) * (1 + ast_psn_io_w(
+      desc
+  ));
 endfunction
 
 // ----------------------------------------------------------------------------
@@ -147,8 +154,7 @@ function integer ast_psn_host_num;
   begin
     ast_psn_host_num = 0;
     for (k = 1; k < node; k = k + 1)
-      if (ast_psn_kind(ast_psn_node_desc(nodes, k)) == kind)
-        ast_psn_host_num = ast_psn_host_num + 1;
+    if (ast_psn_kind(ast_psn_node_desc(nodes, k)) == kind) ast_psn_host_num = ast_psn_host_num + 1;
   end
 endfunction
 
@@ -166,8 +172,11 @@ function integer ast_psn_rwmax;
   begin
     ast_psn_rwmax = 0;
     for (k = 1; k <= num_nodes; k = k + 1)
-      if (ast_psn_kind(ast_psn_node_desc(nodes, k)) == AST_PSN_NODE_REPAIR &&
-          ast_psn_rw(ast_psn_node_desc(nodes, k)) > ast_psn_rwmax)
-        ast_psn_rwmax = ast_psn_rw(ast_psn_node_desc(nodes, k));
+    if (ast_psn_kind(
+            ast_psn_node_desc(nodes, k)
+        ) == AST_PSN_NODE_REPAIR && ast_psn_rw(
+            ast_psn_node_desc(nodes, k)
+        ) > ast_psn_rwmax)
+      ast_psn_rwmax = ast_psn_rw(ast_psn_node_desc(nodes, k));
   end
 endfunction
