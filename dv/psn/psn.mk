@@ -8,8 +8,8 @@
 PSN_LIST           := rtl/psn/ast_psn.f
 PSN_TOP            := ast_psn
 PSN_WAIVERS        := rtl/psn/ast_psn_lint.vlt
-PSN_LINT_CONFIGS   := 0 1 2 3 4 5
-PSN_ELAB_CONFIG    := 0
+PSN_LINT_CONFIGS   := 0 1 2 3 4 5 7 8
+PSN_ELAB_CONFIGS   := 0 1 3 7 8
 PSN_REFUSED_CONFIG := 6
 PSN_REFUSED_TEXT   := ast_psn_config_row_breaks_a_network_limit
 
@@ -59,17 +59,26 @@ psn-lint: psn-present
 	exit $$status
 
 # ----------------------------------------------------------------------------
-# Synthesis lint of the production row
+# Synthesis lint of the production row and the rows of other word widths
 # ----------------------------------------------------------------------------
 psn-elab: psn-present
 	@mkdir -p $(ELAB_DIR)
-	@log=$(ELAB_DIR)/psn_config$(PSN_ELAB_CONFIG).log; \
-	if $(ELAB_LINT) $(ELAB_LINT_TOP) $(PSN_TOP) $(ELAB_LINT_FLAGS) \
-	     $(ELAB_LINT_PARAM)CONFIG=$(PSN_ELAB_CONFIG) $(ELAB_LINT_LIST) $(PSN_LIST) > $$log 2>&1; then \
-	  echo "PASS synthesis lint scan network config $(PSN_ELAB_CONFIG)"; grep -i 'warning' $$log || true; \
-	else \
-	  echo "FAIL synthesis lint scan network config $(PSN_ELAB_CONFIG) ($$log)"; tail -n 30 $$log; exit 1; \
-	fi
+	@status=0; \
+	for config in $(PSN_ELAB_CONFIGS); do \
+	  log=$(ELAB_DIR)/psn_config$$config.log; \
+	  if $(ELAB_LINT) $(ELAB_LINT_TOP) $(PSN_TOP) $(ELAB_LINT_FLAGS) \
+	       $(ELAB_LINT_PARAM)CONFIG=$$config $(ELAB_LINT_LIST) $(PSN_LIST) > $$log 2>&1; then \
+	    if grep -q $(ELAB_FAIL_MATCH) $$log; then \
+	      echo "FAIL synthesis lint scan network config $$config: a warning of class $(ELAB_FAIL_CODES)"; \
+	      grep $(ELAB_FAIL_MATCH) $$log; status=1; \
+	    else \
+	      echo "PASS synthesis lint scan network config $$config"; grep -i 'warning' $$log || true; \
+	    fi; \
+	  else \
+	    echo "FAIL synthesis lint scan network config $$config ($$log)"; tail -n 30 $$log; status=1; \
+	  fi; \
+	done; \
+	exit $$status
 
 # ----------------------------------------------------------------------------
 # Test list

@@ -30,3 +30,8 @@ lint_off -rule UNUSEDSIGNAL -file "*/ast_psn.v" -match "*chain_sb*"
 lint_off -rule UNUSEDSIGNAL -file "*/ast_psn.v" -match "*node_scan_*"
 lint_off -rule UNUSEDSIGNAL -file "*/ast_psn.v" -match "*node_capture_en*"
 lint_off -rule UNUSEDSIGNAL -file "*/ast_psn.v" -match "*node_rep_*"
+
+// A row without hosts of one kind keeps one pin of each of that kind's
+// inputs, and nothing reads them.
+lint_off -rule UNUSEDSIGNAL -file "*/ast_psn.v" -match "*: 'fail_*"
+lint_off -rule UNUSEDSIGNAL -file "*/ast_psn.v" -match "*: 'scan_out'*"

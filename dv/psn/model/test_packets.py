@@ -59,7 +59,7 @@ def test_frame_bits():
 
 def test_rows_match_include():
     rows = cfg.parse_include(CFG_INCLUDE)
-    assert sorted(rows) == list(range(7))
+    assert sorted(rows) == list(range(9))
     for config, parsed in rows.items():
         assert parsed == cfg.row(config), 'row %d differs from the include' % config
 
@@ -77,5 +77,7 @@ def test_derived_values():
     assert small.node(9).host_num == 6
     assert small.node(3).host_num == 1
     assert not cfg.row(6).ok and cfg.row(6).problems == ['31 nodes']
-    for config in range(6):
+    for config in (0, 1, 2, 3, 4, 5, 7, 8):
         assert cfg.row(config).ok
+    scan_only = cfg.row(7)
+    assert (scan_only.num_scan, scan_only.num_repair, scan_only.rwmax) == (2, 0, 1)

@@ -121,7 +121,8 @@ def make_row(config, name, w, descs, fuse_bits, rdlat):
                fuse_bits=fuse_bits, rdlat=rdlat)
     r.num_scan = counts['scan']
     r.num_repair = counts['repair']
-    r.rwmax = max([nd.rw for nd in nodes if nd.kind == 'repair'], default=0)
+    # a row without repair hosts keeps a one-bit repair word
+    r.rwmax = max([nd.rw for nd in nodes if nd.kind == 'repair'], default=1)
     r.slot_bits = 7 + r.rwmax
     r.slots = fuse_bits // r.slot_bits
     r.fuse_words = fuse_bits // 32
@@ -181,6 +182,10 @@ CHAIN3_NODES = [scan(2), repair(16, 1, 4, 1, 1), scan(1)]
 
 OVERSIZE_NODES = [scan(1)] * 8 + [repair(16, 1, 4, 1, 1)] * 23
 
+SCANONLY_NODES = [scan(8), scan(3)]
+
+LAYOUT_NODES = [scan(16), repair(16384, 16, 64, 2, 2), scan(4), repair(16384, 16, 64, 2, 2)]
+
 SPEC_ROWS = {
     0: ('PROD', 16, PROD_NODES, 4096, 2),
     1: ('SMALL8', 8, SMALL_NODES, 512, 1),
@@ -189,6 +194,8 @@ SPEC_ROWS = {
     4: ('SYSTEM', 16, SYSTEM_NODES, 1024, 2),
     5: ('CHAIN3', 8, CHAIN3_NODES, 128, 1),
     6: ('OVERSIZE', 16, OVERSIZE_NODES, 1024, 2),
+    7: ('SCANONLY', 16, SCANONLY_NODES, 256, 1),
+    8: ('LAYOUT', 16, LAYOUT_NODES, 4096, 2),
 }
 
 
