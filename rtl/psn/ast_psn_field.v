@@ -31,7 +31,6 @@ module ast_psn_field (
   localparam integer WORD_NUM_W = FIRST_W + 1;
   localparam integer UNLOAD_LAST = CH - 1;
   localparam integer COMPARE_LAST = FIELD_W - 1;
-  localparam [SHIFT_W:0] W_BITS = W[SHIFT_W:0];
   localparam [BIT_W-1:0] SPAN_UNLOAD = UNLOAD_LAST[BIT_W-1:0];
   localparam [BIT_W-1:0] SPAN_COMPARE = COMPARE_LAST[BIT_W-1:0];
 
@@ -160,7 +159,7 @@ module ast_psn_field (
   wire [W-1:0] mask_rot;
   wire [2*W-1:0] ins_twice;
   wire [2*W-1:0] mask_twice;
-  wire [SHIFT_W:0] back_shift;
+  wire [SHIFT_W-1:0] back_shift;
   wire [W-1:0] ins_word;
   wire [W-1:0] ins_mask;
 
@@ -185,8 +184,9 @@ module ast_psn_field (
     end
   endgenerate
 
-  // rotate back into frame bit order
-  assign back_shift = W_BITS - {1'b0, bit_shift_q};
+  // Rotate back into frame bit order. W is a power of two, so a rotation by
+  // W - shift is one by -shift modulo W, and the part select stays in range.
+  assign back_shift = {SHIFT_W{1'b0}} - bit_shift_q;
   assign ins_twice  = {ins_rot, ins_rot};
   assign mask_twice = {mask_rot, mask_rot};
   assign ins_word   = ins_twice[back_shift+:W];

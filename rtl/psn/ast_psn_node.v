@@ -133,9 +133,11 @@ module ast_psn_node (
   generate
     if (WORDS_PER_REG > 1) begin : g_framed
       localparam integer HELD_W = AST_PSN_REG_W - W;
+      localparam integer SEL_W = (WORDS_PER_REG > 2) ? 2 : 1;
       reg [HELD_W-1:0] wr_held_q;
       reg [HELD_W-1:0] rd_snap_q;
       wire [AST_PSN_REG_W-1:0] rd_value;
+      wire [SEL_W-1:0] rd_sel;
       integer slot;
 
       // earlier words of a write
@@ -160,9 +162,11 @@ module ast_psn_node (
         end
       end
 
+      // word place within the register, as wide as the register's word count
+      assign rd_sel    = sb_pos[SEL_W-1:0];
       assign reg_wdata = {in_data, wr_held_q};
       assign rd_value  = {rd_snap_q, reg_rdata[W-1:0]};
-      assign rd_data   = (sb_pos == FIRST_POS) ? reg_rdata[W-1:0] : rd_value[sb_pos*W+:W];
+      assign rd_data   = (sb_pos == FIRST_POS) ? reg_rdata[W-1:0] : rd_value[rd_sel*W+:W];
     end else begin : g_single
       assign reg_wdata = in_data;
       assign rd_data   = reg_rdata;
