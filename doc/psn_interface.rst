@@ -64,7 +64,7 @@ Value          Definition
 ROW_W          ``max(1, ceil(log2(WORDS / CMUX)))``, bits of a row address
 IO_W           ``max(1, ceil(log2(WIDTH)))``, bits of an IO index
 RW             ``R * (1 + ROW_W) + C * (1 + IO_W)``, bits of the repair word
-RWMAX          largest RW of the row's repair hosts
+RWMAX          largest RW of the row's repair hosts, 1 in a row without one
 NS, NR         scan hosts and repair hosts of the row
 =============  ==========================================================
 
@@ -89,7 +89,14 @@ CONFIG  Name        W   Fuse   Nodes in chain order
 5       CHAIN3      8   128    scan 2 chains, repair 16 x 4 (mux 1, R 1, C 1), scan 1
                                 chain; read latency 1
 6       OVERSIZE    16  1,024  8 scan hosts and 23 repair hosts, refused (31 nodes)
+7       SCANONLY    16  256    scan 8 chains, scan 3 chains; read latency 1
+8       LAYOUT      16  4,096  scan 16 chains, repair 16,384 x 64 (mux 16, R 2, C 2),
+                                scan 4 chains, repair 16,384 x 64 (mux 16, R 2, C 2);
+                                read latency 2
 ======  ==========  ==  =====  ===========================================================
+
+LAYOUT keeps every unit kind of PROD at a quarter of its size for the
+layout run, and SCANONLY has no repair host.
 
 The repair hosts of PROD follow the memory BIST's production clusters.
 
