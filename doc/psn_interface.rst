@@ -485,8 +485,12 @@ the next one's, which ``C·P ≥ T`` guarantees. Gaps only lengthen frames.
 rows and while the host is disabled, and high otherwise, including the final
 settle. It follows ENABLE from the cycle after the SH_CTRL write takes
 effect. Disabling a host ends its sequence. After enabling a host the tester
-waits S cycles before the first shift frame ends. A write to SH_CAPTURE
-during a sequence is not specified and must be avoided.
+waits S cycles before the first shift frame ends.
+
+A sequence keeps the S and Q that SH_CAPTURE holds in cycle t + 1, its
+shift cycle, for all its phases and for BUSY and CAPTURE_ERR. A write that
+takes effect at edge t + 1 or later reads back at once but acts from the
+next sequence, so the pins never show a sequence of neither value.
 
 Scan host registers
 ===================

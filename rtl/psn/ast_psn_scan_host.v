@@ -147,20 +147,24 @@ module ast_psn_scan_host (
   // Capture sequence
   // ==========================================================================
   // seq_count_q is 0 in the shift cycle after the last shift frame and
-  // counts to T = 2S + Q + 1, the last cycle of the sequence.
+  // counts to T = 2S + Q + 1, the last cycle of the sequence. S and Q are
+  // copied at the start, so a SH_CAPTURE write in mid-sequence acts from the
+  // next one and can never move or repeat capture_en.
   reg seq_active_q;
   reg [SEQ_W-1:0] seq_count_q;
+  reg [AST_PSN_SETTLE_W-1:0] seq_settle_q;
+  reg [AST_PSN_WAIT_W-1:0] seq_wait_q;
   wire [SEQ_W-1:0] seq_total;
   wire seq_block;
   wire seq_start;
   wire seq_active_d;
   wire [SEQ_W-1:0] seq_count_d;
-  wire [SEQ_W-1:0] capture_at_d;
-  wire [SEQ_W-1:0] low_end_d;
+  wire [SEQ_W-1:0] capture_at;
+  wire [SEQ_W-1:0] low_end;
   wire take_shift;
   wire shift_frame_end;
 
-  assign seq_total = {1'b0, settle_q, 1'b0} + {2'b00, wait_q} + 1'b1;
+  assign seq_total = {1'b0, seq_settle_q, 1'b0} + {2'b00, seq_wait_q} + 1'b1;
   assign seq_block = seq_active_q && (seq_count_q < seq_total);
 
   assign shift_frame_end = frame_end && !frame_capture && enable_q;
@@ -170,22 +174,29 @@ module ast_psn_scan_host (
   assign seq_active_d = enable_d && (seq_start || seq_block);
   assign seq_count_d = (seq_start || !seq_active_d) ? {SEQ_W{1'b0}} : seq_count_q + 1'b1;
 
-  // pins follow the next state, so a settings write acts in the next cycle
-  assign capture_at_d = {2'b00, settle_d} + 1'b1;
-  assign low_end_d = {2'b00, settle_d} + {2'b00, wait_d} + 1'b1;
+  // The copy is taken at the start edge, where the count is still 0 and
+  // neither pin compares against it.
+  assign capture_at = {2'b00, seq_settle_q} + 1'b1;
+  assign low_end = {2'b00, seq_settle_q} + {2'b00, seq_wait_q} + 1'b1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_active_q <= 1'b0;
       seq_count_q  <= {SEQ_W{1'b0}};
+      seq_settle_q <= AST_PSN_CAPTURE_RESET[SETTLE_LSB+:AST_PSN_SETTLE_W];
+      seq_wait_q   <= AST_PSN_CAPTURE_RESET[WAIT_LSB+:AST_PSN_WAIT_W];
       scan_en      <= 1'b0;
       capture_en   <= 1'b0;
     end else begin
       seq_active_q <= seq_active_d;
-      seq_count_q <= seq_count_d;
+      seq_count_q  <= seq_count_d;
+      if (seq_start) begin
+        seq_settle_q <= settle_d;
+        seq_wait_q   <= wait_d;
+      end
       scan_en <= enable_d &&
-          !(seq_active_d && (seq_count_d != {SEQ_W{1'b0}}) && (seq_count_d <= low_end_d));
-      capture_en <= seq_active_d && (seq_count_d == capture_at_d);
+          !(seq_active_d && (seq_count_d != {SEQ_W{1'b0}}) && (seq_count_d <= low_end));
+      capture_en <= seq_active_d && (seq_count_d == capture_at);
     end
   end
 

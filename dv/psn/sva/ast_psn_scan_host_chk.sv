@@ -41,8 +41,8 @@ module ast_psn_scan_host_chk (
   // Sequence tracker
   // ==========================================================================
   // Follows a sequence from the shift of a last shift frame with the
-  // settings seen at its start. A settings write or a disable in the
-  // middle stops the tracker, because the pins then follow the new values.
+  // settings seen in its shift cycle. A settings write in the middle does
+  // not reach the running sequence, and a disable ends it.
   logic past_valid;
   logic shift_frame_q;
   logic last_shift_q;
@@ -76,16 +76,16 @@ module ast_psn_scan_host_chk (
         seq_q  <= wait_q;
       end else if (seq_on) begin
         seq_k <= seq_k + 1'b1;
-        if (seq_k >= total || !enable_q || settle_q != seq_s || wait_q != seq_q) begin
+        if (seq_k >= total || !enable_q) begin
           seq_on <= 1'b0;
         end
       end
     end
   end
 
-  // the tracker is current in cycles where settings and enable still match
+  // the tracker is current while the host stays enabled
   logic tracked;
-  assign tracked = seq_on && enable_q && settle_q == seq_s && wait_q == seq_q && seq_k <= total;
+  assign tracked = seq_on && enable_q && seq_k <= total;
 
   // ==========================================================================
   // Shift
@@ -113,6 +113,9 @@ module ast_psn_scan_host_chk (
 
   a_capture_in_place :
   assert property (tracked && seq_k == COUNT_W'(seq_s) + 1'b1 |-> capture_en);
+
+  a_capture_only_in_place :
+  assert property (capture_en |-> tracked && seq_k == COUNT_W'(seq_s) + 1'b1);
 
   a_capture_one_cycle :
   assert property (capture_en |=> !capture_en);
