@@ -723,9 +723,12 @@ blank slot at or after the end of the list. The controller reads a slot to
 check that it is blank and moves on to the next one when it is not. When no
 blank slot is left, FULL is set and nothing is blown. Otherwise it blows the
 record's 1 bits one at a time in ascending order, the valid bit last, reads
-the slot back and sets VERIFY_FAIL when it differs. The end of the list
-moves past the slot, FUSE_SLOT takes its number and DONE is set, with or
-without VERIFY_FAIL. A program never changes a repair register, and RELOAD
+the slot back and sets VERIFY_FAIL when it differs. FUSE_SLOT takes the
+slot's number and DONE is set, with or without VERIFY_FAIL. The end of the
+list moves past the slot, except when the read-back finds it still blank.
+The end then stays at that slot, which the next PROGRAM finds blank and
+uses, because a load stops at the first blank slot and would never reach a
+record programmed behind it. A program never changes a repair register, and RELOAD
 applies the new record.
 
 PROGRAM starts in the cycle after its write and takes FUSE_NODE, FUSE_REC

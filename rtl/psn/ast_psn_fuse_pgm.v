@@ -149,7 +149,10 @@ module ast_psn_fuse_pgm #(
   assign up_stop = found || checked || (stepped && slot_last_ss);
   assign up_ready = stepped;
 
-  assign end_set = stepped || checked;
+  // A read-back that finds the slot still blank keeps the end at that slot,
+  // because a load stops at the first blank slot and would never reach a
+  // record programmed behind it.
+  assign end_set = stepped || (checked && !slot_blank_ss);
   assign end_slot_next = slot_num_ss + NUM_ONE;
   assign end_bit_next = slot_bit_ss + BIT_SLOT;
   assign set_done = checked;
