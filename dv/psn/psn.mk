@@ -88,6 +88,11 @@ PSN_TOP_TESTS :=
 PSN_SYS_TESTS :=
 -include dv/psn/tb/tests.mk
 -include dv/psn/tb/tests_repair.mk
+-include dv/psn/tb/tests_fuse.mk
+-include dv/psn/tb/tests_capture.mk
+-include dv/psn/tb/tests_cover.mk
+-include dv/psn/tb/tests_rows.mk
+-include dv/psn/tb/tests_gate.mk
 -include dv/psn/sys/tests.mk
 
 PSN_TOP_CONFIGS := $(sort $(foreach test,$(PSN_TOP_TESTS),$(PSN_CONFIG_$(test))))

@@ -12,7 +12,8 @@ sys.path.insert(0, HERE)
 
 from psnmodel.scenario import Scenario  # noqa: E402
 
-SCENARIO_MODULES = ('scenarios_net', 'scenarios_repair')
+SCENARIO_MODULES = ('scenarios_net', 'scenarios_repair', 'scenarios_fuse', 'scenarios_capture',
+                    'scenarios_cover', 'scenarios_rows', 'scenarios_gate')
 
 
 def find(name):
