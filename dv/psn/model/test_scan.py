@@ -200,3 +200,97 @@ def test_status_reflects_shift_in_cycle_t_plus_3():
         assert st & 1 == 1
         assert shifts == k + 1 and count == k + 1
         assert first == 0 and mask == 1
+
+
+# ----------------------------------------------------------------------------
+# SH_CAPTURE writes inside a capture sequence
+# ----------------------------------------------------------------------------
+def capture_phase_range(phase, t, settle, wait):
+    """First and last cycle of a phase, for the old S and Q."""
+    end = t + 2 * settle + wait + 2
+    return {
+        'after': (t + 2, t + 1 + settle),
+        'settle': (t + 2, t + 1 + settle),
+        'capture': (t + 2 + settle, t + 2 + settle),
+        'wait': (t + 3 + settle, t + 2 + settle + wait),
+        'final': (t + 3 + settle + wait, end),
+        'last': (end, end),
+        'next': (end, end),
+    }[phase]
+
+
+@pytest.mark.parametrize('config', [1, 3])
+@pytest.mark.parametrize('kind', ['s_up', 's_down', 'q_up', 'q_down'])
+def test_capture_write_inside_sequence(config, kind):
+    import scenarios_capture
+    s = Scenario(config, 'unit', 1)
+    scenarios_capture.capture_run(s, kind)
+    s.finish()
+    run = s.capture_run
+    old = run.old
+    new = run.new
+    wpr = s.wpr
+    host = s.net.hosts[run.node]
+    out = dict((wd.index, wd.data) for wd in s.net.egress if wd.src == 'in')
+
+    def value(first, k=0):
+        return pk.join([out[first + k * wpr + i] for i in range(wpr)], s.w)
+
+    assert [(r['phase'], r['probe']) for r in run.steps] == \
+        [(ph, pr) for ph in scenarios_capture.PHASES
+         for pr in scenarios_capture.PROBES[ph]]
+    sequences = []
+    for r in run.steps:
+        t = r['t']
+        own = new if r['phase'] == 'before' else old
+        own_total = 2 * own[0] + own[1] + 1
+        assert r['own'] == own_total
+
+        # effect edge in its phase, and the nearest edges around t + 1
+        if r['phase'] == 'before':
+            assert r['edge'] == t - wpr - 1
+        else:
+            low, high = capture_phase_range(r['phase'], t, *old)
+            assert low <= r['edge'] <= high, r
+        if r['phase'] == 'after':
+            assert r['edge'] == t + 2 * wpr
+
+        # the probe frame against the sequence's own T
+        x = r['probe_frame']
+        if r['probe'] == 'inside':
+            assert x == t + own_total
+        elif r['probe'] == 'outside':
+            assert x == t + 1 + own_total
+        else:
+            assert x >= t + 1 + own_total
+        refused = x < t + 1 + own_total
+        status, shifts = value(r['status']), value(r['status'], 1)
+        assert (status >> 1) & 1 == refused, r
+        assert (status >> 5) & 1 == 0
+        assert shifts == 2
+        if r['phase'] == 'next':
+            assert r['edge'] < x
+
+        # BUSY from the sequences' own cycles
+        spans = [(t + 2, t + 1 + own_total),
+                 (r['t2'] + 2, r['t2'] + 1 + 2 * new[0] + new[1] + 1)]
+        for cycle, first in r['reads']:
+            busy = any(a <= cycle <= b for a, b in spans)
+            assert (value(first) >> 5) & 1 == busy, (r, cycle)
+        sequences.append((t, own))
+        sequences.append((r['t2'], new))
+
+    # one shift per sequence, at t + 1
+    assert [cycle for _, cycle in host.shift_events] == [t + 1 for t, _ in sequences]
+
+    # capture_en and scan_en of every sequence, from its own S and Q
+    captures = [cycle for _, cycle in host.capture_events]
+    assert captures == [t + 2 + settle for t, (settle, _) in sequences]
+    falls_rises = [(cycle, v) for _, cycle, v in host.enable_events][1:]
+    expected = []
+    for t, (settle, wait) in sequences:
+        expected += [(t + 2, 0), (t + 3 + settle + wait, 1)]
+    assert falls_rises == expected
+    core = s.cores[run.host]
+    assert core.captures == len(sequences)
+    assert core.capture_violations == 0 and core.shift_violations == 0

@@ -56,7 +56,7 @@ class ScanHostModel:
         self.responses = {}
         self.shift_at = {}
         self.seq = None
-        self.ending_seq = None
+        self.seq_start = None
         self.edge_actions = {}
         self.pending_write = None
         self.segment = 0
@@ -123,7 +123,7 @@ class ScanHostModel:
             self.ctrl = value & 3
             if not self.enabled:
                 self.seq = None
-                self.ending_seq = None
+                self.seq_start = None
         elif idx == pk.R_SH_OFFSET:
             self.offset = value & 0x7FF
         elif idx == pk.R_SH_CAPTURE:
@@ -191,15 +191,17 @@ class ScanHostModel:
         }
         self.shift_at[cycle + 1] = shift
         if lshift:
-            settle = self.capture & 0xFF
-            wait = (self.capture >> 8) & 0xFF
-            t = cycle
-            total = 2 * settle + wait + 1
-            # low from, capture cycle, low to, end; a sequence whose last
-            # cycle is this one still holds scan_en low in it
-            self.ending_seq = self.seq
-            self.seq = (t + 2, t + 2 + settle, t + 2 + settle + wait,
-                        t + 1 + total)
+            self.seq_start = cycle
+
+    def _start_sequence(self, t):
+        # S and Q as held in cycle t + 1, after the writes of edge t, so a
+        # later write acts from the next sequence only
+        settle = self.capture & 0xFF
+        wait = (self.capture >> 8) & 0xFF
+        total = 2 * settle + wait + 1
+        # low from, capture cycle, low to, end
+        self.seq = (t + 2, t + 2 + settle, t + 2 + settle + wait,
+                    t + 1 + total)
 
     # ------------------------------------------------------------------
     # Pins and edges
@@ -208,8 +210,7 @@ class ScanHostModel:
         shift = self.shift_at.get(cycle)
         scan_shift = 1 if shift else 0
         scan_in = shift['scan_in'] if shift else 0
-        in_low = any(seq and seq[0] <= cycle <= seq[2]
-                     for seq in (self.seq, self.ending_seq))
+        in_low = self.seq and self.seq[0] <= cycle <= self.seq[2]
         scan_en = 1 if self.enabled and not in_low else 0
         capture_en = 1 if (self.enabled and self.seq
                            and cycle == self.seq[1]) else 0
@@ -244,7 +245,6 @@ class ScanHostModel:
             self._at_edge(cycle + 1, ('shift', shift['compare'], response))
         if self.seq and cycle >= self.seq[3]:
             self.seq = None
-        self.ending_seq = None
 
         for action in self.edge_actions.pop(cycle, []):
             self._apply(action)
@@ -252,6 +252,13 @@ class ScanHostModel:
             segment, idx, value = self.pending_write
             self.pending_write = None
             self._apply_write(cycle, segment, idx, value)
+
+        # sequence of a last shift frame at the host in this cycle
+        if self.seq_start == cycle:
+            self.seq_start = None
+            if self.enabled:
+                self._start_sequence(cycle)
+
         stale = [f for f in self.responses if f < self.frame_no - 4]
         for f in stale:
             del self.responses[f]
