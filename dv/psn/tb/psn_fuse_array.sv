@@ -34,8 +34,11 @@ module psn_fuse_array #(
   int          errors = 0;
   int          pulses = 0;
   int          blown = 0;
+  int          dead_pulses = 0;
   int          interrupted_pulses = 0;
   int          blow_log                  [    $];
+  int          dead_first                [    $];
+  int          dead_count                [    $];
 
   logic [31:0] pipe_data                 [  1:2];
   logic        pipe_valid                [  1:2];
@@ -55,6 +58,7 @@ module psn_fuse_array #(
     end
     if ($value$plusargs("fuse_image=%s", name)) load_image(name);
     if ($value$plusargs("fuse_stuck=%s", name)) load_stuck(name);
+    if ($value$plusargs("fuse_dead=%s", name)) load_dead(name);
   end
 
   // --------------------------------------------------------------------------
@@ -98,6 +102,26 @@ module psn_fuse_array #(
     $fclose(fd);
   endtask
 
+  // Each line gives a first pulse and a count of pulses that blow nothing.
+  // Pulses are numbered from 0 as they end, and interrupted ones are not
+  // counted.
+  task automatic load_dead(input string name);
+    int fd;
+    int code;
+    int first;
+    int count;
+    fd = $fopen(name, "r");
+    if (fd == 0) $fatal(1, "psn_fuse_array: cannot open dead pulse list %s", name);
+    while (!$feof(
+        fd
+    )) begin
+      code = $fscanf(fd, "%d %d\n", first, count);
+      if (code != 2) break;
+      set_dead(first, count);
+    end
+    $fclose(fd);
+  endtask
+
   task automatic dump_image(input string name);
     int fd;
     fd = $fopen(name, "w");
@@ -119,10 +143,26 @@ module psn_fuse_array #(
     stuck[bit_addr] = 1'b1;
   endtask
 
+  task automatic set_dead(input int first, input int count);
+    if (first < 0 || count < 1)
+      $fatal(1, "psn_fuse_array: dead pulses %0d, %0d out of range", first, count);
+    dead_first.push_back(first);
+    dead_count.push_back(count);
+  endtask
+
+  function automatic bit is_dead(input int number);
+    for (int i = 0; i < dead_first.size(); i++) begin
+      if (number >= dead_first[i] && number < dead_first[i] + dead_count[i]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   task automatic clear_all();
     for (int i = 0; i < WORDS; i++) image[i] = '0;
     for (int i = 0; i < BITS; i++) stuck[i] = 1'b0;
     blow_log.delete();
+    dead_first.delete();
+    dead_count.delete();
   endtask
 
   function automatic logic [31:0] get_word(input int index);
@@ -162,6 +202,7 @@ module psn_fuse_array #(
   int            width_count = 0;
   bit            reset_in_pulse = 1'b0;
   bit            in_pulse = 1'b0;
+  int            pulse_number = 0;
 
   // The controller resets fuse_pgm_en asynchronously, so a pulse can end
   // between edges and is then neither checked nor allowed to blow its bit.
@@ -208,6 +249,7 @@ module psn_fuse_array #(
       if (reset_in_pulse || !rst_n) begin
         interrupted_pulses++;
       end else begin
+        pulse_number = pulses;
         pulses++;
         if (pgm_addr !== prev_pgm_addr) begin
           errors++;
@@ -223,7 +265,7 @@ module psn_fuse_array #(
           $error("psn_fuse_array: program pulse of %0d cycles at bit %0d, expected %0d",
                  width_count, prev_pgm_addr, pulse_width);
         end
-        if (width_count >= pulse_width) blow(int'(prev_pgm_addr));
+        if (width_count >= pulse_width) blow(int'(prev_pgm_addr), pulse_number);
       end
       reset_in_pulse = 1'b0;
     end
@@ -232,14 +274,16 @@ module psn_fuse_array #(
     prev_pgm_addr <= pgm_addr;
   end
 
-  task automatic blow(input int bit_addr);
+  task automatic blow(input int bit_addr, input int number);
     if (bit_addr >= BITS) begin
       errors++;
       $error("psn_fuse_array: program address %0d beyond %0d bits", bit_addr, BITS);
       return;
     end
     blow_log.push_back(bit_addr);
-    if (!stuck[bit_addr]) begin
+    if (is_dead(number)) begin
+      dead_pulses++;
+    end else if (!stuck[bit_addr]) begin
       image[bit_addr/32][bit_addr%32] = 1'b1;
       blown++;
     end

@@ -315,6 +315,8 @@ module tb_psn #(
     int code;
     int index;
     int bit_addr;
+    int first;
+    int count;
     logic [31:0] word;
     fd = open_case("fuse_image.hex", "r");
     index = 0;
@@ -336,6 +338,15 @@ module tb_psn #(
       code = $fscanf(fd, "%d\n", bit_addr);
       if (code != 1) break;
       u_fuse.set_stuck(bit_addr);
+    end
+    $fclose(fd);
+    fd = open_case("fuse_dead.txt", "r");
+    while (!$feof(
+        fd
+    )) begin
+      code = $fscanf(fd, "%d %d\n", first, count);
+      if (code != 2) break;
+      u_fuse.set_dead(first, count);
     end
     $fclose(fd);
     u_fuse.set_pulse_width(case_pulse);
@@ -504,9 +515,77 @@ module tb_psn #(
       end
     end
 
+    // placeholder repair pins of a row without repair hosts
+    if (NR == 0) begin
+      checks++;
+      if (rep_row_en !== '0 || rep_row_addr !== '0 || rep_col_en !== '0 || rep_col_io !== '0)
+        fail_check($sformatf(
+                   "placeholder repair pins %h %h %h %h in cycle %0d, not 0",
+                   rep_row_en,
+                   rep_row_addr,
+                   rep_col_en,
+                   rep_col_io,
+                   cycle
+                   ));
+    end
+
     cycle++;
     if (cycle > case_watchdog)
       $fatal(1, "tb_psn: watchdog, cycle %0d without the end of the case", cycle);
+  end
+
+  // ==========================================================================
+  // Known control outputs
+  // ==========================================================================
+  // A netlist starts with every cell unknown, so from the first edge that
+  // samples rst_n high no control output may be unknown.
+  int known_edge = 0;
+  int known_cycles = 0;
+  bit known_watch = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) known_watch = 1'b1;
+    if (known_watch) begin
+      known_cycles++;
+      checks++;
+      if ($isunknown(
+              {out_valid, out_data, repair_done, scan_en, scan_shift, capture_en, scan_in}
+          ) || $isunknown(
+              {rep_row_en, rep_row_addr, rep_col_en, rep_col_io}
+          ) || $isunknown(
+              {fuse_rd_en, fuse_rd_addr, fuse_pgm_en, fuse_pgm_addr}
+          ))
+        fail_check($sformatf(
+                   {
+                     "unknown control output in cycle %0d: out_valid %b out_data %h ",
+                     "repair_done %b scan_en %b scan_shift %b capture_en %b scan_in %h ",
+                     "rep_row_en %b rep_row_addr %h rep_col_en %b rep_col_io %h ",
+                     "fuse_rd_en %b fuse_rd_addr %h fuse_pgm_en %b fuse_pgm_addr %h"
+                   },
+                   known_edge,
+                   out_valid,
+                   out_data,
+                   repair_done,
+                   scan_en,
+                   scan_shift,
+                   capture_en,
+                   scan_in,
+                   rep_row_en,
+                   rep_row_addr,
+                   rep_col_en,
+                   rep_col_io,
+                   fuse_rd_en,
+                   fuse_rd_addr,
+                   fuse_pgm_en,
+                   fuse_pgm_addr
+                   ));
+    end
+    known_edge++;
+  end
+
+  final begin
+    $display("tb_psn: control outputs known on %0d cycles from the first reset release",
+             known_cycles);
   end
 
   // ==========================================================================
