@@ -520,18 +520,16 @@ def rep_reset_mid_program(s):
     index, order = s.fuse.program_order(nd.node_id, word)
     if len(order) != 3:
         raise ScenarioError('record blows %d bits' % len(order))
-    saved = list(s.fuse.bits)
     s.reg_write(0, FUSE_NODE, [nd.node_id, word, 0])
     s.reg_write(0, FUSE_CMD, [FC_PROGRAM])
     start = s.now + 1
     s.idle(2)
-    # the model programs at once; keep the first bit only
-    s.fuse.bits = saved
-    s.fuse.bits[order[0]] = 1
     # with a 100-cycle pulse the first pulse ends near start + 101 and the
     # second cannot end before start + 203
     idle_until(s, start + 150)
     s.reset()
+    if [b for b in order if s.fuse.bits[b]] != order[:1]:
+        raise ScenarioError('the reset did not fall in the second pulse')
     s.wait_done()
     s.idle(2)
     s.sync()
@@ -698,9 +696,8 @@ def rep_held_halves_prod(s):
 # Commands refused while busy
 # ----------------------------------------------------------------------------
 def rep_refused_busy(s):
-    """RELOAD and PROGRAM during a PROGRAM, and both bits at once. The
-    status is read once the PROGRAM has ended, because the model applies a
-    PROGRAM at once and knows only a lower bound of its duration."""
+    """RELOAD and PROGRAM during a PROGRAM, and both bits at once, with the
+    status read once the PROGRAM has ended."""
     s.fuse_pulse(120)
     s.boot()
     set_pulse(s, 120)

@@ -153,7 +153,7 @@ def program(model, node, word):
     model.reg_write(FUSE_REC_LO, word & 0xFFFFFFFF)
     model.reg_write(FUSE_REC_HI, word >> 32)
     assert model.reg_write(FUSE_CMD, 2) == 'program'
-    model.program()
+    return model.program()
 
 
 def test_program_blows_ascending_valid_last():
@@ -171,9 +171,12 @@ def test_program_blows_ascending_valid_last():
     assert status & (1 << FS_DONE) and not status & (1 << FS_VERIFY)
     assert model.reg_read(FUSE_SLOT) == 0
     assert model.reg_read(FUSE_END) & 0xFFFF == 1
-    program(model, 2, pack_word(row.node(2), [5], [None]))
+    word = pack_word(row.node(2), [5], [None])
+    timeline = program(model, 2, word)
     assert model.reg_read(FUSE_SLOT) == 1
-    assert model.busy_cycles_min() >= len(model.last_blown) * 102
+    ones = bin(slot_value(row, 2, word)).count('1')
+    assert timeline['done'] == (9 + 2 * row.rdlat + 2 * 2 + row.slot_bits
+                                + ones * (100 + 2))
 
 
 def test_program_steps_over_used_slots_and_fills():
@@ -239,3 +242,186 @@ def test_register_rules():
     model.reg_write(FUSE_END, 5)
     assert model.reg_read(FUSE_STATUS) & (1 << FS_WRITE)
     assert model.reg_read(30) == 0
+
+
+def test_blank_readback_keeps_the_end():
+    row = config.row(5)
+    model = FuseModel(row, dead_programs=[1])
+    put_slot(model, 1, slot_value(row, 2, 9))
+    model.load()
+    assert model.reg_read(FUSE_END) & 0xFFFF == 0
+    program(model, 2, 1)
+    assert model.reg_read(FUSE_END) & 0xFFFF == 1
+    model.reg_write(FUSE_STATUS, 0x3FC)
+
+    # the dead PROGRAM steps over slot 1 and finds slot 2 blank after it
+    program(model, 2, 3)
+    status = model.reg_read(FUSE_STATUS)
+    assert status & (1 << FS_DONE) and status & (1 << FS_VERIFY)
+    assert model.reg_read(FUSE_SLOT) == 2
+    assert model.reg_read(FUSE_END) & 0xFFFF == 2
+    assert model.slot_read(2) == 0
+    first = bin(slot_value(row, 2, 1)).count('1')
+    assert model.dead_pulses == [(first, bin(slot_value(row, 2, 3)).count('1'))]
+    model.reg_write(FUSE_STATUS, 0x3FC)
+
+    program(model, 2, 5)
+    assert model.reg_read(FUSE_SLOT) == 2
+    assert model.reg_read(FUSE_END) & 0xFFFF == 3
+    assert not model.reg_read(FUSE_STATUS) & (1 << FS_VERIFY)
+    model.load()
+    assert model.applied_words() == {2: 5}
+
+
+def test_full_after_stepping_sets_the_end_to_the_slot_count():
+    row = config.row(5)
+    model = FuseModel(row)
+    model.load()
+    for k in range(1, row.slots):
+        put_slot(model, k, slot_value(row, 2, k))
+    program(model, 2, 1)
+    assert model.reg_read(FUSE_END) & 0xFFFF == 1
+    program(model, 2, 2)
+    assert model.reg_read(FUSE_STATUS) & (1 << FS_FULL)
+    assert model.reg_read(FUSE_END) & 0xFFFF == row.slots
+
+
+# ----------------------------------------------------------------------------
+# Program timing
+# ----------------------------------------------------------------------------
+def slot_span(row, index):
+    size = row.slot_bits
+    return (index * size + size - 1) // 32 - index * size // 32 + 1
+
+
+def check_cycle(row, edge, end, j):
+    """Blank check read of slot end + j, without a held-back read."""
+    size = row.slot_bits
+
+    def words(jj):
+        return ((end + jj) * size + size - 1) // 32 - end * size // 32 + 1
+
+    return edge + 5 + row.rdlat + max(words(0) + j, words(j))
+
+
+@pytest.mark.parametrize('config_row', [0, 1, 2, 3, 4, 5])
+def test_program_cycles_follow_the_formula(config_row):
+    row = config.row(config_row)
+    rng = random.Random(config_row)
+    for _ in range(40):
+        model = FuseModel(row)
+        end = rng.randrange(row.slots - 3)
+        steps = rng.randrange(3)
+        for k in range(end + steps):
+            put_slot(model, k, slot_value(row, 2, rng.getrandbits(row.rwmax)))
+        model.load()
+        assert model.end == end + steps
+        model.end = end
+        pulse = rng.randint(1, 40)
+        word = rng.getrandbits(row.rwmax)
+        node = rng.randrange(32)
+        model.reg_write(FUSE_PULSE, pulse)
+        model.reg_write(FUSE_NODE, node)
+        model.reg_write(FUSE_REC_LO, word & 0xFFFFFFFF)
+        model.reg_write(FUSE_REC_HI, word >> 32)
+        edge = rng.randrange(1000)
+        timeline = model.start_program(edge)
+        ones = bin(slot_value(row, node, word)).count('1')
+        slot = end + steps
+        last = check_cycle(row, edge, end, steps)
+        expected = (last + row.slot_bits + ones * (pulse + 2) + 4 + row.rdlat
+                    + slot_span(row, slot))
+        assert timeline['reads'] == [check_cycle(row, edge, end, j)
+                                     for j in range(steps + 1)]
+        assert timeline['done'] == timeline['busy_last'] == expected
+        if not steps:
+            assert expected == (edge + 9 + 2 * row.rdlat + 2 * slot_span(row, end)
+                                + row.slot_bits + ones * (pulse + 2))
+
+        # BUSY through the read-back, DONE and the slot one edge later
+        model.advance(expected)
+        assert model.reg_read(FUSE_STATUS) & 1
+        assert not model.reg_read(FUSE_STATUS) & (1 << FS_DONE)
+        assert model.reg_read(FUSE_END) & 0xFFFF == slot
+        model.advance(expected + 1)
+        assert not model.reg_read(FUSE_STATUS) & 1
+        assert model.reg_read(FUSE_STATUS) & (1 << FS_DONE)
+        assert model.reg_read(FUSE_SLOT) == slot
+        assert model.reg_read(FUSE_END) & 0xFFFF == slot + 1
+        assert model.slot_read(slot) == slot_value(row, node, word)
+
+
+def test_steps_move_the_end_at_each_check():
+    row = config.row(1)
+    model = FuseModel(row)
+    for k in range(4):
+        put_slot(model, k, slot_value(row, 4, k + 1))
+    model.end = 1
+    timeline = model.start_program(0)
+    reads = timeline['reads']
+    assert reads == [check_cycle(row, 0, 1, j) for j in range(4)]
+    for j in range(3):
+        model.advance(reads[j])
+        assert model.end == 1 + j
+        model.advance(reads[j] + 1)
+        assert model.end == 2 + j
+
+
+def test_full_timing():
+    row = config.row(5)
+    model = FuseModel(row)
+    for k in range(row.slots):
+        put_slot(model, k, slot_value(row, 2, k + 1))
+    model.end = row.slots
+    timeline = model.start_program(50)
+    assert timeline['busy_last'] == 51
+    model.advance(51)
+    assert model.busy and not model.reg_read(FUSE_STATUS) & (1 << FS_FULL)
+    model.advance(52)
+    assert not model.busy and model.reg_read(FUSE_STATUS) & (1 << FS_FULL)
+
+    # stepping over the last three slots, then FULL at the last check
+    model = FuseModel(row)
+    for k in range(row.slots):
+        put_slot(model, k, slot_value(row, 2, k + 1))
+    model.end = row.slots - 3
+    timeline = model.start_program(50)
+    last = check_cycle(row, 50, row.slots - 3, 2)
+    assert timeline['busy_last'] == last
+    model.advance(last)
+    assert not model.reg_read(FUSE_STATUS) & (1 << FS_FULL)
+    model.advance(last + 1)
+    assert model.reg_read(FUSE_STATUS) & (1 << FS_FULL)
+    assert model.reg_read(FUSE_END) & 0xFFFF == row.slots
+    assert not model.reg_read(FUSE_STATUS) & (1 << FS_DONE)
+
+
+def test_refused_while_busy():
+    row = config.row(1)
+    model = FuseModel(row)
+    timeline = model.start_program(10)
+    model.advance(timeline['busy_last'])
+    assert model.reg_write(FUSE_CMD, 1) == ''
+    assert model.reg_write(FUSE_CMD, 2) == ''
+    assert model.reg_read(FUSE_STATUS) & (1 << FS_REFUSED)
+    model.advance(timeline['busy_last'] + 1)
+    assert model.reg_write(FUSE_CMD, 1) == 'reload'
+
+
+@pytest.mark.parametrize('config_row', [0, 1, 2, 3, 4, 5, 7, 8])
+def test_no_read_held_back_within_two_steps(config_row):
+    row = config.row(config_row)
+    model = FuseModel(row)
+    for end in range(row.slots):
+        model.end = end
+        count = min(3, row.slots - end)
+        assert model.check_cycles(0, count) == [check_cycle(row, 0, end, j)
+                                               for j in range(count)]
+
+
+def test_long_run_holds_reads_back():
+    row = config.row(1)
+    model = FuseModel(row)
+    reads = model.check_cycles(0, row.slots)
+    late = [j for j in range(row.slots) if reads[j] > check_cycle(row, 0, 0, j)]
+    assert late and min(late) > 2

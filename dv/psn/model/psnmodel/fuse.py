@@ -94,7 +94,7 @@ def slot_fields(row, value):
 
 
 class FuseModel:
-    def __init__(self, row, image_bits=None, stuck_zero=()):
+    def __init__(self, row, image_bits=None, stuck_zero=(), dead_programs=()):
         self.row = row
         self.bits = [0] * row.fuse_bits
         if image_bits is not None:
@@ -114,16 +114,23 @@ class FuseModel:
             if not 0 <= b < row.fuse_bits:
                 raise ValueError('stuck bit %d outside the array' % b)
         self.repair_ids = set(nd.node_id for nd in row.repair_nodes())
+
+        # PROGRAMs, counted from 0, whose pulses blow nothing, and the pulse
+        # numbers they take on the array's program port
+        self.dead_programs = set(dead_programs)
+        self.dead_pulses = []
+        self.programs = 0
+        self.pulses = 0
+
         self.last_blown = []
-        self.last_checked = 0
         self.reset()
 
     @classmethod
-    def from_words(cls, row, words, stuck_zero=()):
+    def from_words(cls, row, words, stuck_zero=(), dead_programs=()):
         value = 0
         for k, word in enumerate(words):
             value |= (word & MASK32) << (32 * k)
-        return cls(row, value, stuck_zero)
+        return cls(row, value, stuck_zero, dead_programs)
 
     # ------------------------------------------------------------------
     # Registers
@@ -140,6 +147,9 @@ class FuseModel:
         self.rec_lo = 0
         self.end = 0
         self.slot = 0
+        self.events = []
+        self.busy_last = -1
+        self.timeline = None
 
     def reg_write(self, idx, value):
         value &= MASK32
@@ -293,33 +303,142 @@ class FuseModel:
         order.append(base)
         return index, order
 
-    def program(self, interrupt_after=None):
-        """PROGRAM of FUSE_NODE and FUSE_REC. With 'interrupt_after', a reset
-        ends the program after that many bits are blown."""
-        index, order = self.program_order()
-        self.last_checked = (index if index is not None
-                             else self.row.slots) - self.end + 1
-        if index is None:
-            self.last_blown = []
-            self.status |= 1 << FS_FULL
-            return
-        if interrupt_after is not None:
-            order = order[:interrupt_after]
-        for b in order:
-            if b not in self.stuck:
-                self.bits[b] = 1
-        self.last_blown = order
-        if interrupt_after is not None:
-            return
-        expected = slot_value(self.row, self.node, self.rec)
-        if self.slot_read(index) != expected:
-            self.status |= 1 << FS_VERIFY
-        self.end = index + 1
-        self.slot = index
-        self.status |= 1 << FS_DONE
+    def slot_words(self, index):
+        """Fuse words that slot 'index' lies in."""
+        size = self.row.slot_bits
+        return (index * size + size - 1) // 32 - index * size // 32 + 1
 
-    def busy_cycles_min(self):
-        """Lower bound of the last PROGRAM: each pulse with its setup cycle,
-        and one read per slot checked and for the read-back."""
-        reads = self.last_checked + (1 if self.last_blown else 0)
-        return len(self.last_blown) * (self.pulse + 2) + reads * self.row.rdlat
+    def check_cycles(self, edge, count):
+        """Cycles in which the blank check of a PROGRAM written at 'edge'
+        reads 'count' slots from the end of the list on. Words are requested
+        one per cycle from edge + 3 while the unread bits stay within the
+        limit, and a slot is read three cycles after its last word returns."""
+        row = self.row
+        size = row.slot_bits
+        first_bit = self.end * size
+        first_word = first_bit // 32
+        limit = size - 1 + 32 * (row.rdlat + 1)
+        returned = []
+        reads = []
+        cycle = edge + 3
+        while len(reads) < count:
+            index = self.end + len(reads)
+            last_word = (index * size + size - 1) // 32 - first_word
+            ready = (last_word < len(returned)
+                     and returned[last_word] + 3 <= cycle
+                     and (not reads or reads[-1] < cycle))
+            if ready:
+                reads.append(cycle)
+            unread = 32 * (first_word + len(returned)) - first_bit
+            if (first_word + len(returned) < row.fuse_words
+                    and unread <= limit + size * len(reads)):
+                returned.append(cycle + row.rdlat)
+            cycle += 1
+        return reads
+
+    def start_program(self, edge):
+        """PROGRAM written at 'edge', as events that advance() applies.
+        An event at cycle t changes what a read in cycle t sees."""
+        row = self.row
+        size = row.slot_bits
+        node_id, word, pulse = self.node, self.rec, self.pulse
+        start = self.end
+        index, order = self.program_order(node_id, word)
+        steps = (index if index is not None else row.slots) - start
+        timeline = {'edge': edge, 'end': start, 'steps': steps, 'slot': index,
+                    'order': order}
+        self.events = []
+
+        # FULL with no slot left to check
+        if start >= row.slots:
+            self._event(edge + 2, 'full', row.slots)
+            timeline.update(busy_last=edge + 1, done=None, reads=[])
+            self.busy_last = edge + 1
+            return self._started(timeline)
+
+        # blank check, the end moving past each used slot
+        reads = self.check_cycles(edge, steps + (1 if index is not None else 0))
+        for j in range(steps):
+            self._event(reads[j] + 1, 'end', start + j + 1)
+        timeline['reads'] = reads
+        if index is None:
+            self._event(reads[-1] + 1, 'full', row.slots)
+            timeline.update(busy_last=reads[-1], done=None)
+            self.busy_last = reads[-1]
+            return self._started(timeline)
+
+        # one cycle per 0 bit, address, setup, pulse and hold per 1 bit
+        dead = self.programs in self.dead_programs
+        self.programs += 1
+        if dead:
+            self.dead_pulses.append((self.pulses, len(order)))
+        value = slot_value(row, node_id, word)
+        base = index * size
+        cycle = reads[-1] + 1
+        blows = []
+        for b in list(range(1, size)) + [0]:
+            if (value >> b) & 1:
+                # The array blows the bit at the edge that ends the hold
+                # cycle, so a reset in that cycle leaves it unblown.
+                hold = cycle + pulse + 2
+                blows.append((base + b, hold))
+                self._event(hold, 'blow', base + b, dead)
+                cycle += pulse + 3
+            else:
+                cycle += 1
+        last_hold = cycle - 1
+        done = last_hold + 4 + row.rdlat + self.slot_words(index)
+        self._event(done + 1, 'done', index, value)
+        timeline.update(blows=blows, last_hold=last_hold, done=done,
+                        busy_last=done, dead=dead)
+        self.busy_last = done
+        return self._started(timeline)
+
+    def _event(self, cycle, kind, *args):
+        self.events.append((cycle, len(self.events), kind, args))
+
+    def _started(self, timeline):
+        self.events.sort()
+        done = timeline.get('done') is not None
+        self.last_blown = list(timeline['order']) if done else []
+        self.timeline = timeline
+        return timeline
+
+    def advance(self, cycle, loading=False):
+        """State in 'cycle': every event due by then is applied."""
+        while self.events and self.events[0][0] <= cycle:
+            _, _, kind, args = self.events.pop(0)
+            if kind == 'blow':
+                bit, dead = args
+                self.pulses += 1
+                if not dead and bit not in self.stuck:
+                    self.bits[bit] = 1
+            elif kind == 'end':
+                self.end = args[0]
+            elif kind == 'full':
+                self.end = args[0]
+                self.status |= 1 << FS_FULL
+            elif kind == 'done':
+                index, expected = args
+                readback = self.slot_read(index)
+                if readback != expected:
+                    self.status |= 1 << FS_VERIFY
+
+                # A slot that reads back blank stays the end of the list,
+                # because a load stops there and would never reach a record
+                # behind it.
+                self.end = index + 1 if readback else index
+                self.slot = index
+                self.status |= 1 << FS_DONE
+        self.busy = int(loading or cycle <= self.busy_last)
+
+    def program(self, interrupt_after=None):
+        """PROGRAM of FUSE_NODE and FUSE_REC, run to its end. With
+        'interrupt_after', a reset ends it after that many bits are blown."""
+        timeline = self.start_program(0)
+        if interrupt_after is not None:
+            blows = [ev for ev in self.events if ev[2] == 'blow']
+            self.events = blows[:interrupt_after]
+            self.last_blown = [ev[3][0] for ev in self.events]
+        self.advance(timeline['busy_last'] + 1)
+        return timeline

@@ -140,17 +140,11 @@ class Root:
                 self.frame = self.pending[1]
             else:
                 _, idx, value = self.pending
-                self.net.fuse.busy = int(cycle <= self.net.fuse_busy_until)
                 action = self.net.fuse.reg_write(idx, value)
                 if action == 'reload':
                     self.net.start_load(cycle + 1, after_reset=False)
                 elif action == 'program':
-                    # The controller is busy from the next cycle for at least
-                    # the model's lower bound, so a command in that window is
-                    # refused and BUSY reads 1. Later cycles are left to the
-                    # scenarios, which wait a generous bound.
-                    self.net.fuse.program()
-                    self.net.fuse_busy_until = cycle + self.net.fuse.busy_cycles_min()
+                    self.net.fuse.start_program(cycle)
             self.pending = None
 
     # decoder
@@ -160,7 +154,6 @@ class Root:
         self.packet = None
 
     def decode(self, cycle, word):
-        self.net.fuse.busy = int(cycle <= self.net.fuse_busy_until)
         if word.search:
             self.enter_search()
         self.window.append(word.data)
@@ -293,7 +286,6 @@ class Network:
             else:
                 self.hosts.append(RepairHostModel(nd))
         self.root = Root(self)
-        self.fuse_busy_until = -1
         self.cycle = 0
         self.segment = 0
         self.rst_low = True
@@ -362,7 +354,6 @@ class Network:
     # ------------------------------------------------------------------
     def _assert_reset(self, cycle):
         self.rst_low = True
-        self.fuse_busy_until = -1
         self.release = None
         self.pipe = [None] * (self.n + 1)
         self.out_q.clear()
@@ -411,6 +402,7 @@ class Network:
             return 'reset'
         if c == self.release + 2:
             self.start_load(c, after_reset=True)
+        self.fuse.advance(c, self.load is not None)
 
         # root decode, then the chain
         leaving = self.pipe[self.n]

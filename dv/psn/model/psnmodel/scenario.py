@@ -49,6 +49,7 @@ class Scenario:
         self.rng = random.Random(seed)
         self.image = None
         self.stuck = []
+        self.dead = []
         self.pulse = 100
         self.cores = {}
         self.net = None
@@ -80,6 +81,11 @@ class Scenario:
         self._setup_only()
         self.stuck = sorted(set(bits))
 
+    def fuse_dead(self, programs):
+        """PROGRAMs, counted from 0, whose pulses blow nothing."""
+        self._setup_only()
+        self.dead = sorted(set(programs))
+
     def fuse_pulse(self, cycles):
         """Pulse width the fuse array model expects."""
         self._setup_only()
@@ -100,7 +106,8 @@ class Scenario:
     def _start(self):
         if self.net is not None:
             return
-        fuse = FuseModel.from_words(self.row, self.image or [], self.stuck)
+        fuse = FuseModel.from_words(self.row, self.image or [], self.stuck,
+                                    self.dead)
         self.fuse = fuse
         self.image0 = fuse.image_words()
         self.cores0 = dict((h, (c.lengths, c.latency, c.seed, list(c.faults),
@@ -426,6 +433,7 @@ class Scenario:
 
         write('fuse_image.hex', ['%08x' % v for v in self.image0])
         write('fuse_stuck.txt', ['%d' % b for b in self.stuck])
+        write('fuse_dead.txt', ['%d %d' % r for r in self.fuse.dead_pulses])
         write('fuse_exp.hex', ['%08x' % v for v in self.fuse.image_words()])
         return out_dir
 
