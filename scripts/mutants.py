@@ -10,7 +10,8 @@ check  runs the rows of the units given with --units and fails on a survivor
 
 The added test column of the table replaces the drawn test of a survivor.
 It may also say "equivalent" (a formal equivalence check of the mutated
-module) or "waived: <reason>" (at most two rows).
+module), "equivalent NAME=VALUE ..." (the same check with those top
+parameters) or "waived: <reason>" (at most two rows).
 
 A line is control logic when it holds a condition, a comparison or a logical
 operator, or when it assigns a state, counter, pointer or flag register (the
@@ -337,7 +338,11 @@ def write_table(rows):
         "hold one of two other entries:",
         "",
         "* ``equivalent``, where the run proves the mutated module equivalent to",
-        "  the unchanged one by a formal equivalence check instead of a test.",
+        "  the unchanged one by a formal equivalence check instead of a test. The",
+        "  proof uses the block's own top parameters unless the entry names",
+        "  others, as in ``equivalent CONFIG=1``. A line that only some",
+        "  configurations elaborate is proved on one that holds every node kind",
+        "  the line serves, because a proof where the line is absent shows nothing.",
         "* ``waived:`` and a reason, where a surviving test is accepted. At most",
         "  two rows may be waived.",
         "",
@@ -539,10 +544,18 @@ MAX_WAIVED = 2
 YOSYS = os.environ.get("YOSYS", "yosys")
 
 
+def proof_of(row):
+    """Top parameters of an equivalence row (empty for the block's own), or None."""
+    added = row.get("Added test", "")
+    if added != EQUIVALENT and not added.startswith(EQUIVALENT + " "):
+        return None
+    return added[len(EQUIVALENT):].split()
+
+
 def test_of(row):
     added = row.get("Added test", "")
-    if added == EQUIVALENT:
-        return EQUIVALENT
+    if proof_of(row) is not None:
+        return added
     if not added or added.startswith(WAIVED):
         return row["Test"]
     return added
@@ -556,6 +569,7 @@ def waiver_of(row):
 # ----------------------------------------------------------------------------
 # Equivalence proof
 # ----------------------------------------------------------------------------
+PARAMETER = re.compile(r"^[A-Za-z_]\w*=\d+$")
 INSTANCE = re.compile(r"^\s*(ast_\w+)\s*(?:#|\w+\s*\()", re.M)
 
 
@@ -581,13 +595,30 @@ def prove_equivalent(folder, snapshot, row, timeout):
     golden = folder / "golden"
     shutil.copytree(snapshot, golden / "rtl")
     files = module_files(golden, top)
+
+    # The reader ignores a setting that names no parameter of the top, so a
+    # row's own setting must name one, and the block's are kept only where
+    # they do. Otherwise a proof on the defaults would pass for that row.
+    named = proof_of(row)
+    settings = named or re.findall(r"-G\s+(\S+)", EQUIV_OPTIONS)
+    bad = [setting for setting in settings if not PARAMETER.match(setting)]
+    if bad:
+        return "survived", f"equivalence not run: parameter setting {bad[0]} is not NAME=VALUE", 0.0
+    text = (golden / files[0]).read_text()
+    absent = [setting for setting in settings
+              if not re.search(r"\bparameter\b[^;]*\b" + setting.split("=")[0] + r"\s*=", text)]
+    if named and absent:
+        return "survived", f"equivalence not run: {top} has no parameter {absent[0].split('=')[0]}", 0.0
+    settings = [setting for setting in settings if setting not in absent]
+    options = "".join(f" -G {setting}" for setting in settings) + re.sub(r"\s*-G\s+\S+", "", EQUIV_OPTIONS)
+    where = f" on {' '.join(settings)}" if settings else " on the module's own parameters"
     # Wires that drive nothing are purged before the match, so a changed bit
     # that no register or output reads does not count against equivalence.
     steps = []
     for name, base in (("gold", golden), ("gate", folder)):
         paths = " ".join(str(base / file) for file in files)
         steps += [f"read_slang -I {base / RTL_FOLDER} -I {base / RTL_FOLDER / 'cfg'} {paths} --top {top}"
-                  f"{EQUIV_OPTIONS}",
+                  f"{options}",
                   "proc", "memory", "opt_clean -purge",
                   "async2sync", "flatten", f"rename {top} {name}", f"design -stash {name}"]
     steps += ["design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate",
@@ -607,7 +638,7 @@ def prove_equivalent(folder, snapshot, row, timeout):
     text = log.read_text(errors="replace")
     proven = re.search(r"Of those cells (\d+) are proven and 0 are unproven", text)
     if code == 0 and proven and "Equivalence successfully proven" in text:
-        return EQUIVALENT, f"{proven.group(1)} equivalence points proven ({', '.join(files)})", seconds
+        return EQUIVALENT, f"{proven.group(1)} equivalence points proven{where} ({', '.join(files)})", seconds
     error = re.search(r"^ERROR:.*$", text, re.M)
     return "survived", "equivalence not proven: " + (error.group(0)[:80] if error else "see log"), seconds
 
@@ -618,7 +649,7 @@ def file_hash(path):
 
 def run_rows(rows, jobs, timeout):
     snapshot = snapshot_rtl()
-    tests = sorted({test_of(row) for row in rows} - {EQUIVALENT})
+    tests = sorted({test_of(row) for row in rows if proof_of(row) is None})
     baseline = {}
 
     def base(test):
@@ -641,7 +672,7 @@ def run_rows(rows, jobs, timeout):
             return row["Id"], dict(result, outcome="line gone", detail=where)
         result["line"] = str(index + 1)
         indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-        if test == EQUIVALENT:
+        if proof_of(row) is not None:
             lines[index] = indent + row["New text"] + "\n"
             path.write_text("".join(lines))
             outcome, detail, seconds = prove_equivalent(folder, snapshot, row, timeout)
@@ -880,7 +911,8 @@ BLOCKS = {
         "RANDOM_SEED": b"ast_psn_mutants_1",
         "UNIT_PREFIX": "ast_",
         "RTL_FOLDER": "rtl/psn",
-        # the top is proved on the three-node row, small enough to finish
+        # the top is proved on the three-node row, small enough to finish,
+        # unless a row names its own
         "EQUIV_OPTIONS": " -G CONFIG=5",
         "UNIT_TEST": PSN_UNIT_TEST,
         "TOP_UNITS": {"psn_ingress", "psn_fuse", "psn"},

@@ -219,10 +219,14 @@ PSN_MUTANT_CI_UNITS ?= psn_ingress psn_root_regs psn_egress psn_node psn_field p
                        psn_repair_host psn_bira psn_bira_sub psn_fuse psn_fuse_unpack psn_fuse_inject \
                        psn_fuse_pgm psn reset_sync
 
+# The equivalence proof of m26 on a row with every repair host shape takes
+# 60 to 90 s on a loaded machine, so the scan network's runs allow 300 s.
+PSN_MUTANT_TIMEOUT ?= 300
+
 .PHONY: mutants-psn mutants-psn-ci
 mutants-psn: psn-present
-	$(PYTHON) $(MUTANT_SCRIPT) --block psn run --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT)
+	$(PYTHON) $(MUTANT_SCRIPT) --block psn run --jobs $(MUTANT_JOBS) --timeout $(PSN_MUTANT_TIMEOUT)
 
 mutants-psn-ci: psn-present
-	$(PYTHON) $(MUTANT_SCRIPT) --block psn check --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \
+	$(PYTHON) $(MUTANT_SCRIPT) --block psn check --jobs $(MUTANT_JOBS) --timeout $(PSN_MUTANT_TIMEOUT) \
 	  --units "$(PSN_MUTANT_CI_UNITS)"
