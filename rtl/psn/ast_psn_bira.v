@@ -205,7 +205,9 @@ module ast_psn_bira #(
   // Candidate stage
   // ==========================================================================
   // CLEAR drops the event entering this stage, so every event taken before
-  // the CLEAR cycle is gone from the analysis.
+  // the CLEAR cycle is gone from the analysis. The candidates load in every
+  // cycle, because the sub-analyzers read them only with event_valid_cs, and
+  // an enable would add a level to the deepest path of the block.
   reg event_valid_cs;
   reg [ROW_W-1:0] event_row_cs;
   reg [CANDIDATES-1:0] candidate_valid_cs;
@@ -220,13 +222,11 @@ module ast_psn_bira #(
       candidate_index_cs <= {LIST_W{1'b0}};
       candidate_many_cs  <= 1'b0;
     end else begin
-      event_valid_cs <= event_valid_es && !clear;
-      if (event_valid_es) begin
-        event_row_cs       <= event_row_es;
-        candidate_valid_cs <= tally[TALLY_W+:CANDIDATES];
-        candidate_index_cs <= list[LIST_W+:LIST_W];
-        candidate_many_cs  <= tally[TALLY_W+CANDIDATES];
-      end
+      event_valid_cs     <= event_valid_es && !clear;
+      event_row_cs       <= event_row_es;
+      candidate_valid_cs <= tally[TALLY_W+:CANDIDATES];
+      candidate_index_cs <= list[LIST_W+:LIST_W];
+      candidate_many_cs  <= tally[TALLY_W+CANDIDATES];
     end
   end
 

@@ -160,6 +160,8 @@ module ast_psn_repair_host (
   reg [ROW_W-1:0] event_row_es;
   reg [WIDTH-1:0] event_bits_es;
 
+  // Row and bits load in every cycle and only event_valid_es marks an event,
+  // so the fail_valid pin enables no data flop and its fan-out stays small.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       event_valid_es <= 1'b0;
@@ -167,10 +169,8 @@ module ast_psn_repair_host (
       event_bits_es  <= {WIDTH{1'b0}};
     end else begin
       event_valid_es <= event_take;
-      if (event_take) begin
-        event_row_es  <= fail_addr[CMUX_LOG2+:ROW_W];
-        event_bits_es <= fail_bits[WIDTH-1:0];
-      end
+      event_row_es   <= fail_addr[CMUX_LOG2+:ROW_W];
+      event_bits_es  <= fail_bits[WIDTH-1:0];
     end
   end
 
