@@ -1,5 +1,5 @@
 # ============================================================================
-# pnr.mk : layout of the reduced block with laypnr
+# pnr.mk : layout of the reduced blocks with laypnr
 # ============================================================================
 
 # ----------------------------------------------------------------------------
@@ -11,36 +11,64 @@ PNR_ROUTER     := laypnr
 PNR_ROUTER_EXE  = $(shell command -v $(PNR_ROUTER))
 PNR_FLOW_HOME  ?= $(FLOW_HOME)
 PNR_PLATFORM   := ihp-sg13g2
-PNR_CONFIG     := syn/layout/config.mk
 PNR_TIMEOUT    ?= 10800
+PNR_MAX_CELLS  := 40000
 
 # ----------------------------------------------------------------------------
-# Reduced geometry
+# Blocks
 # ----------------------------------------------------------------------------
+# PNR_BLOCK selects the block, and make pnr-psn is make pnr with
+# PNR_BLOCK=psn. Top, file list, top parameter, SDC and bypass reports of a
+# block are those of the synthesis run of the same name in synth.mk.
+PNR_BLOCK      ?= mbist
+
 # The tables of syn/layout/include are read ahead of rtl/, and every CLUSTER
-# value selects them. Synthesis over PNR_MAX_CELLS cells fails the run.
+# value selects them.
 PNR_INCLUDE    := syn/layout/include
 PNR_CLUSTER    := 5
-PNR_MAX_CELLS  := 40000
+PNR_VALUE_mbist    = $(PNR_CLUSTER)
+PNR_INCLUDES_mbist = $(PNR_INCLUDE)
+PNR_CONFIG_mbist  := syn/layout/config.mk
+PNR_FOLDER_mbist  := pnr
+PNR_CLOCKS_mbist  := clk tck
+
+# The scan network lays out its LAYOUT row, which keeps every unit kind of
+# the production row at a quarter of its size.
+PNR_VALUE_psn     := 8
+PNR_INCLUDES_psn  :=
+PNR_CONFIG_psn    := syn/layout_psn/config.mk
+PNR_FOLDER_psn    := pnr_psn
+PNR_CLOCKS_psn    := clk
+
+PNR_TOP         = $(call synth_top,$(PNR_BLOCK))
+PNR_LIST        = $(call synth_list,$(PNR_BLOCK))
+PNR_PARAM       = $(call synth_param,$(PNR_BLOCK))
+PNR_SDC         = $(call synth_sdc,$(PNR_BLOCK))
+PNR_BYPASS      = $(call synth_bypass,$(PNR_BLOCK))
+PNR_VALUE       = $(PNR_VALUE_$(PNR_BLOCK))
+PNR_INCLUDES    = $(PNR_INCLUDES_$(PNR_BLOCK))
+PNR_CONFIG      = $(PNR_CONFIG_$(PNR_BLOCK))
+PNR_CLOCKS      = $(PNR_CLOCKS_$(PNR_BLOCK))
 
 # ----------------------------------------------------------------------------
 # Folders and netlists
 # ----------------------------------------------------------------------------
-PNR_DIR         = $(BUILD)/pnr
+PNR_DIR         = $(BUILD)/$(PNR_FOLDER_$(PNR_BLOCK))
 PNR_SYNTH_DIR   = $(PNR_DIR)/synth
 PNR_STAGES      = $(PNR_DIR)/stages
 PNR_WORK        = $(PNR_DIR)/flow
-PNR_RESULTS     = $(PNR_WORK)/results/$(PNR_PLATFORM)/$(RTL_TOP)/base
-PNR_REPORTS     = $(PNR_WORK)/reports/$(PNR_PLATFORM)/$(RTL_TOP)/base
-PNR_LOGS        = $(PNR_WORK)/logs/$(PNR_PLATFORM)/$(RTL_TOP)/base
-PNR_NETLIST     = $(PNR_DIR)/$(RTL_TOP)_synth.v
-PNR_ROUTED      = $(PNR_DIR)/$(RTL_TOP)_routed.v
+PNR_RESULTS     = $(PNR_WORK)/results/$(PNR_PLATFORM)/$(PNR_TOP)/base
+PNR_REPORTS     = $(PNR_WORK)/reports/$(PNR_PLATFORM)/$(PNR_TOP)/base
+PNR_LOGS        = $(PNR_WORK)/logs/$(PNR_PLATFORM)/$(PNR_TOP)/base
+PNR_NETLIST     = $(PNR_DIR)/$(PNR_TOP)_synth.v
+PNR_ROUTED      = $(PNR_DIR)/$(PNR_TOP)_routed.v
 
 PNR_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f $(PNR_FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(abspath $(PNR_WORK)) \
   OPENROAD_EXE=$(PNR_ROUTER_EXE) SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST))
 
-.PHONY: pnr pnr-synth pnr-flow pnr-check pnr-clean
+.PHONY: pnr pnr-synth pnr-flow pnr-check pnr-clean \
+        pnr-psn pnr-psn-synth pnr-psn-flow pnr-psn-check pnr-psn-clean
 
 # ----------------------------------------------------------------------------
 # Synthesis of the reduced geometry
@@ -49,12 +77,13 @@ PNR_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f $(PNR_FLOW_HOME)/Make
 pnr-synth: rtl-present
 	@test -n "$(PDK_ROOT)" || { echo "FAIL pnr synthesis: PDK_ROOT is not set"; exit 1; }
 	@test -f $(SYNTH_LIBERTY) || { echo "FAIL pnr synthesis: missing $(SYNTH_LIBERTY)"; exit 1; }
+	@test -n "$(PNR_VALUE)" || { echo "FAIL pnr synthesis: unknown block $(PNR_BLOCK)"; exit 1; }
 	@rm -rf $(PNR_SYNTH_DIR) $(PNR_STAGES) $(PNR_NETLIST) && mkdir -p $(PNR_SYNTH_DIR)
 	@log=$(PNR_SYNTH_DIR)/synth.log; \
-	if ! $(SYNTH) $(SYNTH_SCRIPT) top $(RTL_TOP) cluster $(PNR_CLUSTER) \
-	       filelist $(RTL_LIST) includes "$(PNR_INCLUDE)" liberty $(SYNTH_LIBERTY) \
-	       lef $(SYNTH_LEF) sdc $(SYNTH_SDC) threads $(SYNTH_THREADS) out $(PNR_SYNTH_DIR) \
-	       stages $(PNR_STAGES) > $$log 2>&1; then \
+	if ! $(SYNTH) $(SYNTH_SCRIPT) top $(PNR_TOP) cluster $(PNR_VALUE) \
+	       filelist $(PNR_LIST) includes "$(PNR_INCLUDES)" liberty $(SYNTH_LIBERTY) \
+	       lef $(SYNTH_LEF) sdc $(PNR_SDC) threads $(SYNTH_THREADS) out $(PNR_SYNTH_DIR) \
+	       param $(PNR_PARAM) bypass $(PNR_BYPASS) stages $(PNR_STAGES) > $$log 2>&1; then \
 	  echo "FAIL pnr synthesis: tool error ($$log)"; grep -m 20 -E '^(ERROR|Error)' $$log; exit 1; \
 	fi; \
 	if grep -q 'SV-003/include' $$log; then \
@@ -74,7 +103,7 @@ pnr-synth: rtl-present
 	if [ $$cells -ge $(PNR_MAX_CELLS) ]; then \
 	  echo "FAIL pnr synthesis: $$summary, over $(PNR_MAX_CELLS) cells"; exit 1; \
 	fi; \
-	cp $(PNR_SYNTH_DIR)/$(RTL_TOP).v $(PNR_NETLIST); \
+	cp $(PNR_SYNTH_DIR)/$(PNR_TOP).v $(PNR_NETLIST); \
 	echo "PASS pnr synthesis: $$summary"
 
 # ----------------------------------------------------------------------------
@@ -85,6 +114,7 @@ pnr-synth: rtl-present
 pnr-flow:
 	@test -n "$(PNR_FLOW_HOME)" || { echo "FAIL pnr flow: FLOW_HOME is not set"; exit 1; }
 	@test -n "$(PNR_ROUTER_EXE)" || { echo "FAIL pnr flow: $(PNR_ROUTER) not found"; exit 1; }
+	@test -f $(PNR_CONFIG) || { echo "FAIL pnr flow: missing $(PNR_CONFIG)"; exit 1; }
 	@test -f $(PNR_NETLIST) || { echo "FAIL pnr flow: missing $(PNR_NETLIST)"; exit 1; }
 	@rm -rf $(PNR_WORK) $(PNR_ROUTED) && mkdir -p $(PNR_WORK)
 	@log=$(PNR_DIR)/flow.log; start=$$(date +%s); \
@@ -104,7 +134,7 @@ pnr-flow:
 # ----------------------------------------------------------------------------
 pnr-check:
 	@$(PYTHON) scripts/check_layout.py --reports $(PNR_REPORTS) --logs $(PNR_LOGS) \
-	  --synth $(PNR_SYNTH_DIR)/results.rpt --time $(PNR_DIR)/flow_time.txt
+	  --synth $(PNR_SYNTH_DIR)/results.rpt --time $(PNR_DIR)/flow_time.txt --clocks $(PNR_CLOCKS)
 
 pnr:
 	@$(MAKE) --no-print-directory pnr-synth
@@ -113,6 +143,12 @@ pnr:
 
 pnr-clean:
 	rm -rf $(PNR_DIR)
+
+# ----------------------------------------------------------------------------
+# Scan network
+# ----------------------------------------------------------------------------
+pnr-psn pnr-psn-synth pnr-psn-flow pnr-psn-check pnr-psn-clean:
+	@$(MAKE) --no-print-directory $(subst pnr-psn,pnr,$@) PNR_BLOCK=psn
 
 # Included ahead of the main targets, so the next rule read stays the default.
 .DEFAULT_GOAL :=

@@ -13,17 +13,34 @@ EQUIV_DIR       = $(BUILD)/equiv
 # A run synthesizes its geometry again, with the stage folder that guides the
 # checker and the reference written from the same reading of the sources. The
 # netlist is byte for byte that of the synthesis target of the same geometry.
-EQUIV_RUNS             := cluster1 full layout
+EQUIV_RUNS             := cluster1 full layout psn-layout
 EQUIV_DEFAULT_RUNS     := cluster1 full
 EQUIV_CLUSTER_cluster1 := 1
 EQUIV_INCLUDE_cluster1 :=
 EQUIV_CLUSTER_full     := 4
 EQUIV_INCLUDE_full     := syn/include
-EQUIV_CLUSTER_layout    = $(PNR_CLUSTER)
-EQUIV_INCLUDE_layout    = $(PNR_INCLUDE)
+EQUIV_CLUSTER_layout    = $(PNR_VALUE_mbist)
+EQUIV_INCLUDE_layout    = $(PNR_INCLUDES_mbist)
 
-# Netlist to prove in place of the run's own. equiv-routed proves the routed
-# netlist of the layout, and any other can be given as
+# psn-layout is the scan network's layout row. Its top, file list, top
+# parameter and SDC are those of the synthesis run psn, and it has one clock.
+EQUIV_CLUSTER_psn-layout = $(PNR_VALUE_psn)
+EQUIV_INCLUDE_psn-layout = $(PNR_INCLUDES_psn)
+EQUIV_BLOCK_psn-layout  := psn
+EQUIV_CLOCKS_psn-layout := clk
+
+# block of a run in synth.mk terms, and its clocks
+equiv_block  = $(EQUIV_BLOCK_$(1))
+equiv_top    = $(call synth_top,$(call equiv_block,$(1)))
+equiv_clocks = $(or $(EQUIV_CLOCKS_$(1)),clk tck)
+
+# Layout run whose netlist equiv-routed replaces, by layout block
+EQUIV_ROUTED_RUN_mbist := layout
+EQUIV_ROUTED_RUN_psn   := psn-layout
+
+# Netlist to prove in place of the run's own. equiv-routed and
+# equiv-psn-routed prove the routed netlists of the layouts, and any other can
+# be given as
 #   make equiv-layout EQUIV_NETLIST=<netlist of the reduced geometry>
 EQUIV_NETLIST ?=
 
@@ -32,7 +49,7 @@ EQUIV_NETLIST ?=
 EQUIV_PHYSICAL_CELLS := sg13g2_fill_1 sg13g2_fill_2 sg13g2_fill_4 sg13g2_fill_8 \
                         sg13g2_decap_4 sg13g2_decap_8 sg13g2_antennanp
 
-.PHONY: equiv equiv-routed $(EQUIV_RUNS:%=equiv-%)
+.PHONY: equiv equiv-routed equiv-psn-routed $(EQUIV_RUNS:%=equiv-%)
 
 # ----------------------------------------------------------------------------
 # One proof
@@ -40,7 +57,8 @@ EQUIV_PHYSICAL_CELLS := sg13g2_fill_1 sg13g2_fill_2 sg13g2_fill_4 sg13g2_fill_8 
 # The checker refuses inputs in its working folder and paths through links,
 # so it runs in the real run folder with every input one folder below. Only
 # exit 0 passes. A difference, no answer within the budget, a refused input
-# or a time-out fails.
+# or a time-out fails. With more than one clock the control rule is off, so
+# glitches on clocks and resets are not checked.
 $(EQUIV_RUNS:%=equiv-%): equiv-%: rtl-present
 	@test -n "$(PDK_ROOT)" || { echo "FAIL equivalence $*: PDK_ROOT is not set"; exit 1; }
 	@test -n "$(EQUIV_CLUSTER_$*)" || { echo "FAIL equivalence $*: no CLUSTER for this geometry"; exit 1; }
@@ -49,16 +67,18 @@ $(EQUIV_RUNS:%=equiv-%): equiv-%: rtl-present
 	  { echo "FAIL equivalence $*: missing netlist $(EQUIV_NETLIST)"; exit 1; }
 	@rm -rf $(EQUIV_DIR)/$* && mkdir -p $(EQUIV_DIR)/$*/in
 	@dir=$(EQUIV_DIR)/$*; start=$$(date +%s); \
-	if ! $(SYNTH) $(SYNTH_SCRIPT) top $(RTL_TOP) cluster $(EQUIV_CLUSTER_$*) \
-	       filelist $(RTL_LIST) includes "$(EQUIV_INCLUDE_$*)" liberty $(SYNTH_LIBERTY) \
-	       lef $(SYNTH_LEF) sdc $(SYNTH_SDC) threads $(EQUIV_THREADS) out $$dir/in \
+	if ! $(SYNTH) $(SYNTH_SCRIPT) top $(call equiv_top,$*) cluster $(EQUIV_CLUSTER_$*) \
+	       filelist $(call synth_list,$(call equiv_block,$*)) includes "$(EQUIV_INCLUDE_$*)" \
+	       liberty $(SYNTH_LIBERTY) lef $(SYNTH_LEF) sdc $(call synth_sdc,$(call equiv_block,$*)) \
+	       threads $(EQUIV_THREADS) out $$dir/in param $(call synth_param,$(call equiv_block,$*)) \
+	       bypass $(call synth_bypass,$(call equiv_block,$*)) \
 	       stages $$dir/in/stages reference $$dir/in/ref.v > $$dir/synth.log 2>&1; then \
 	  echo "FAIL equivalence $*: synthesis error ($$dir/synth.log)"; grep -m 20 -E '^(ERROR|Error)' $$dir/synth.log; exit 1; \
 	fi; \
 	if grep -q 'SV-003/include' $$dir/synth.log; then \
 	  echo "FAIL equivalence $*: an include override was not taken ($$dir/synth.log)"; exit 1; \
 	fi; \
-	for file in ref.v ref.v.boxes ref.v.findings $(RTL_TOP).v stages/hints.lec; do \
+	for file in ref.v ref.v.boxes ref.v.findings $(call equiv_top,$*).v stages/hints.lec; do \
 	  test -s $$dir/in/$$file || { echo "FAIL equivalence $*: synthesis wrote no $$file"; exit 1; }; \
 	done; \
 	if [ -n "$(EQUIV_NETLIST)" ]; then \
@@ -68,21 +88,21 @@ $(EQUIV_RUNS:%=equiv-%): equiv-%: rtl-present
 	  done; \
 	  echo "netlist $(EQUIV_NETLIST)" > $$dir/candidate.txt; \
 	else \
-	  cp $$dir/in/$(RTL_TOP).v $$dir/in/candidate.v; ignored=""; \
+	  cp $$dir/in/$(call equiv_top,$*).v $$dir/in/candidate.v; ignored=""; \
 	  echo "netlist synthesized in this run" > $$dir/candidate.txt; \
 	fi; \
 	{ \
 	  echo "input_paths:"; \
 	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
 	  echo "  - ['in/candidate.v', 'in/ref.v.boxes']"; \
-	  echo "verilog_design1_top: '$(RTL_TOP)'"; \
-	  echo "verilog_design2_top: '$(RTL_TOP)'"; \
+	  echo "verilog_design1_top: '$(call equiv_top,$*)'"; \
+	  echo "verilog_design2_top: '$(call equiv_top,$*)'"; \
 	  echo "liberty_files: ['$(SYNTH_LIBERTY)']"; \
 	  echo "mode: replace"; \
 	  echo "golden_x: free"; \
 	  echo "coarse_cells: true"; \
-	  echo "clock: ['clk', 'tck']"; \
-	  echo "control_rule: off"; \
+	  echo "clock: [$$(printf "'%s', " $(call equiv_clocks,$*) | sed 's/, $$//')]"; \
+	  $(if $(word 2,$(call equiv_clocks,$*)),echo "control_rule: off";) \
 	  if [ -n "$$ignored" ]; then echo "ignored_cells: [$$(echo $$ignored | sed 's/ /, /g')]"; fi; \
 	  echo "hints: ['in/stages']"; \
 	  echo "threads: $(EQUIV_THREADS)"; \
@@ -115,14 +135,21 @@ equiv:
 	done; \
 	exit $$status
 
+# The routed netlist of the block PNR_BLOCK, against the run that synthesizes
+# its layout geometry.
+equiv-routed: run = $(EQUIV_ROUTED_RUN_$(PNR_BLOCK))
 equiv-routed:
+	@test -n "$(run)" || { echo "FAIL equivalence routed: no layout run for block $(PNR_BLOCK)"; exit 1; }
 	@test -n "$(PNR_ROUTED)" || { echo "FAIL equivalence routed: PNR_ROUTED is not set"; exit 1; }
-	@test -f "$(PNR_ROUTED)" || { echo "FAIL equivalence routed: missing $(PNR_ROUTED), run make pnr"; exit 1; }
-	@$(MAKE) --no-print-directory equiv-layout EQUIV_NETLIST=$(PNR_ROUTED); status=$$?; \
-	if [ -f $(EQUIV_DIR)/layout/in/$(RTL_TOP).v ] && ! cmp -s $(PNR_NETLIST) $(EQUIV_DIR)/layout/in/$(RTL_TOP).v; then \
-	  echo "  note: the layout started from another netlist than this synthesis, so the RTL changed after make pnr"; \
+	@test -f "$(PNR_ROUTED)" || { echo "FAIL equivalence routed: missing $(PNR_ROUTED), run the layout first"; exit 1; }
+	@$(MAKE) --no-print-directory equiv-$(run) EQUIV_NETLIST=$(PNR_ROUTED); status=$$?; \
+	if [ -f $(EQUIV_DIR)/$(run)/in/$(PNR_TOP).v ] && ! cmp -s $(PNR_NETLIST) $(EQUIV_DIR)/$(run)/in/$(PNR_TOP).v; then \
+	  echo "  note: the layout started from another netlist than this synthesis, so the RTL changed after the layout"; \
 	fi; \
 	exit $$status
+
+equiv-psn-routed:
+	@$(MAKE) --no-print-directory equiv-routed PNR_BLOCK=psn
 
 # ----------------------------------------------------------------------------
 # Gate-level simulation
@@ -135,6 +162,8 @@ GATE_FILELIST   := dv/tb/files_gate.f
 GATE_DIR         = $(BUILD)/gate
 
 # Each item is a top test (test:NAME) or a case of dv/tests/cases (case:NAME).
+# A case with an event file (NAME.evt) also compares the fail events seen at
+# the pins with the model's event log (+events), as the RTL events tests do.
 GATE_RUNS          := g2 mix8
 GATE_CLUSTER_g2    := 6
 GATE_ITEMS_g2      := test:reset_known test:por_6 case:g2_marchc_mixed case:g2_final_read_lat3 \
@@ -165,11 +194,16 @@ $(GATE_RUNS:%=gate-%): gate-%: rtl-present
 	for item in $(GATE_ITEMS_$*); do \
 	  kind=$${item%%:*}; name=$${item#*:}; log=$$dir/$$kind.$$name.log; \
 	  if [ $$kind = case ]; then args=+case=dv/tests/cases/$$name; else args=+test=$$name; fi; \
+	  events=0; \
+	  if [ $$kind = case ] && [ -f dv/tests/cases/$$name.evt ]; then args="$$args +events"; events=1; fi; \
 	  timeout $(TEST_TIMEOUT) $(SIM) $(SIM_FILELIST) $(GATE_FILELIST) $$dir/$(RTL_TOP)_netlist.v \
 	    $(GATE_CELL_MODELS) $(GATE_SIM_FLAGS) $(SIM_TOP) tb_top $(SIM_PARAM)CLUSTER=$(GATE_CLUSTER_$*) \
 	    $(SIM_FLAGS) $$args > $$log 2>&1; rc=$$?; \
-	  if [ $$rc -eq 0 ] && grep -q '$(SIM_PASS_TEXT)' $$log; then \
-	    echo "PASS gate $*.$$kind.$$name"; \
+	  compared=$$(sed -n 's/.*: \([0-9]*\) fail events compared with the model.*/\1/p' $$log | head -n 1); \
+	  if [ $$rc -eq 0 ] && [ $$events -eq 1 ] && [ -z "$$compared" ]; then \
+	    echo "FAIL gate $*.$$kind.$$name: no event log comparison in $$log"; status=1; \
+	  elif [ $$rc -eq 0 ] && grep -q '$(SIM_PASS_TEXT)' $$log; then \
+	    echo "PASS gate $*.$$kind.$$name$${compared:+, $$compared fail events compared with the model}"; \
 	  elif [ $$rc -eq 124 ]; then \
 	    echo "FAIL gate $*.$$kind.$$name: time-out after $(TEST_TIMEOUT) s ($$log)"; status=1; \
 	  else \
@@ -178,9 +212,59 @@ $(GATE_RUNS:%=gate-%): gate-%: rtl-present
 	done; \
 	exit $$status
 
+# ----------------------------------------------------------------------------
+# Gate-level simulation of the scan network
+# ----------------------------------------------------------------------------
+# The layout row is synthesized as synth-psn synthesizes the production row.
+# Each test is a top-level test of that row, and its case is written by the
+# model as for the RTL run.
+GATE_PSN_CONFIG   := 8
+GATE_PSN_FILELIST := dv/psn/tb/files_gate.f
+GATE_PSN_TESTS    := gate_layout
+GATE_PSN_DIR       = $(GATE_DIR)/psn
+
+.PHONY: gate-psn
+
+gate-psn: psn-present
+	@test -n "$(PDK_ROOT)" || { echo "FAIL gate psn: PDK_ROOT is not set"; exit 1; }
+	@test -f $(SYNTH_LIBERTY) || { echo "FAIL gate psn: missing $(SYNTH_LIBERTY)"; exit 1; }
+	@rm -rf $(GATE_PSN_DIR) && mkdir -p $(GATE_PSN_DIR)
+	@dir=$(GATE_PSN_DIR); \
+	if ! $(SYNTH) $(SYNTH_SCRIPT) top $(PSN_TOP) cluster $(GATE_PSN_CONFIG) \
+	       filelist $(PSN_LIST) includes "" liberty $(SYNTH_LIBERTY) \
+	       lef $(SYNTH_LEF) sdc $(SYNTH_SDC_psn) threads $(EQUIV_THREADS) out $$dir \
+	       param $(SYNTH_PARAM_psn) bypass 0 > $$dir/synth.log 2>&1; then \
+	  echo "FAIL gate psn: synthesis error ($$dir/synth.log)"; grep -m 20 -E '^(ERROR|Error)' $$dir/synth.log; exit 1; \
+	fi; \
+	sed 's/^module $(PSN_TOP)(/module $(PSN_TOP)_netlist(/' $$dir/$(PSN_TOP).v > $$dir/$(PSN_TOP)_netlist.v; \
+	grep -q '^module $(PSN_TOP)_netlist(' $$dir/$(PSN_TOP)_netlist.v || \
+	  { echo "FAIL gate psn: no module $(PSN_TOP) in the netlist"; exit 1; }; \
+	sed -n 's/^Note: \[FLOW-040\] \([0-9]* cells\).*/  netlist of row $(GATE_PSN_CONFIG): \1/p' $$dir/synth.log; \
+	status=0; \
+	for item in $(foreach test,$(GATE_PSN_TESTS),$(test):$(PSN_CONFIG_$(test))); do \
+	  name=$${item%%:*}; config=$${item#*:}; log=$$dir/top.$$name.log; case=$$dir/case/$$name; \
+	  if [ "$$config" != "$(GATE_PSN_CONFIG)" ]; then \
+	    echo "FAIL gate psn.top.$$name: written for row '$$config', the netlist is row $(GATE_PSN_CONFIG)"; status=1; continue; \
+	  fi; \
+	  if ! $(PYTHON) dv/psn/model/gen_case.py --test $$name --config $$config --out $$case > $$log 2>&1; then \
+	    echo "FAIL gate psn.top.$$name: the model wrote no case ($$log)"; tail -n 5 $$log; status=1; continue; \
+	  fi; \
+	  timeout $(TEST_TIMEOUT) $(SIM) $(SIM_FILELIST) $(GATE_PSN_FILELIST) $$dir/$(PSN_TOP)_netlist.v \
+	    $(GATE_CELL_MODELS) $(GATE_SIM_FLAGS) $(SIM_TOP) tb_psn $(SIM_PARAM)CONFIG=$$config \
+	    $(SIM_FLAGS) +case_dir=$$case >> $$log 2>&1; rc=$$?; \
+	  if [ $$rc -eq 0 ] && grep -q '$(SIM_PASS_TEXT)' $$log; then \
+	    echo "PASS gate psn.top.$$name: $$(grep -m 1 'checks, 0 failed' $$log | sed 's/^tb_psn: //')"; \
+	  elif [ $$rc -eq 124 ]; then \
+	    echo "FAIL gate psn.top.$$name: time-out after $(TEST_TIMEOUT) s ($$log)"; status=1; \
+	  else \
+	    echo "FAIL gate psn.top.$$name: exit code $$rc ($$log)"; grep -m 5 -E 'error|Error|ERROR|FATAL' $$log; status=1; \
+	  fi; \
+	done; \
+	exit $$status
+
 gate-test:
 	@status=0; \
-	for run in $(GATE_RUNS); do \
+	for run in $(GATE_RUNS) psn; do \
 	  $(MAKE) --no-print-directory gate-$$run || status=1; \
 	done; \
 	exit $$status
