@@ -93,6 +93,10 @@ def check(arguments):
     logs = Path(arguments.logs)
     layout = read_layout_report(reports / "6_layout_checks.rpt")
     drc_listed, drc_logged = read_drc_count(reports, logs)
+    for corner in CORNERS:
+        paths = reports / f"6_worst_paths_{corner}.rpt"
+        if "slack (" not in read_text(paths):
+            raise CheckError(f"{paths} holds no timed path")
     faults = []
 
     print(f"cells            {int(layout['cells'])} (plus {int(layout['physical_cells'])} fill and tap)")
@@ -125,17 +129,21 @@ def check(arguments):
     if layout["unconstrained_endpoints"] != 0:
         faults.append(f"{int(layout['unconstrained_endpoints'])} endpoints without a constraint")
 
-    for clock in CLOCKS:
+    clocks = arguments.clocks
+    for clock in clocks:
         if clock not in layout["periods"]:
             faults.append(f"clock {clock} is not defined")
+    for clock in sorted(set(layout["periods"]) - set(clocks)):
+        faults.append(f"clock {clock} is defined but not checked")
     clk_period = layout["periods"].get("clk", 0.0)
-    print(f"clk period       {clk_period:.3f} ns, tck period {layout['periods'].get('tck', 0.0):.3f} ns")
+    periods = ", ".join(f"{clock} {layout['periods'].get(clock, 0.0):.3f} ns" for clock in clocks)
+    print(f"clock periods    {periods}")
     if "clk" in layout["periods"] and clk_period > CLK_PERIOD_NS + 1e-6:
         faults.append(f"clk is timed at {clk_period:.3f} ns, slower than {CLK_PERIOD_NS} ns")
 
     print(f"{'corner':8}{'clock':7}{'check':10}{'endpoints':>10}{'worst ns':>11}{'tns ns':>12}")
     for corner in CORNERS:
-        for clock in CLOCKS:
+        for clock in clocks:
             for kind in CHECKS:
                 key = (corner, clock, kind)
                 if key not in layout["timing"]:
@@ -156,6 +164,8 @@ def main():
     parser.add_argument("--logs", required=True, help="log folder of the flow")
     parser.add_argument("--synth", help="results report of the synthesis")
     parser.add_argument("--time", help="file holding the flow run time")
+    parser.add_argument("--clocks", nargs="+", default=list(CLOCKS),
+                        help="clocks of the block (default: clk tck)")
     arguments = parser.parse_args()
     try:
         faults = check(arguments)
