@@ -713,7 +713,15 @@ CONFIG  Blank  Every slot a record  Bound
 3       22                          145
 4       25                          333
 5       26     122 (8 records)      159
+7       16                          252
 ======  =====  ===================  =====
+
+BUSY reads 1 from the first cycle of a load to the cycle before
+``repair_done`` rises. A load that takes L cycles from its first cycle f
+therefore has BUSY in cycles f to f + L - 1, and ``repair_done`` and LOADED
+are 1 from cycle f + L. The first cycle is the first cycle out of reset, or
+e + 1 for a RELOAD written at edge e, where ``repair_done`` and LOADED fall
+at edge e.
 
 Program
 -------
@@ -728,39 +736,86 @@ slot's number and DONE is set, with or without VERIFY_FAIL. The end of the
 list moves past the slot, except when the read-back finds it still blank.
 The end then stays at that slot, which the next PROGRAM finds blank and
 uses, because a load stops at the first blank slot and would never reach a
-record programmed behind it. A program never changes a repair register, and RELOAD
-applies the new record.
+record programmed behind it. A program never changes a repair register,
+and RELOAD applies the new record.
 
 PROGRAM starts in the cycle after its write and takes FUSE_NODE, FUSE_REC
-and FUSE_PULSE then, and BUSY is high from that cycle. It is not refused for
-a node that is not a repair host. Each 1 bit takes FUSE_PULSE + 3 cycles
-(address, pulse, hold, next address) and each 0 bit one cycle, with exactly
-one cycle of setup and hold. The end of the list moves past every slot that
-the blank check steps over, so after FULL it equals the slot count. With the
-end at the slot count, FULL is set at once without a read. FULL sets neither
-DONE nor FUSE_SLOT. A reset before the first bit of a record is blown leaves
-the slot blank.
+and FUSE_PULSE then. It is not refused for a node that is not a repair
+host. Each 1 bit takes FUSE_PULSE + 3 cycles (address, setup, pulse and
+hold) and each 0 bit one cycle. The end of the list moves past every slot
+that the blank check steps over, so after FULL it equals the slot count.
+With the end at the slot count, FULL is set at once without a read. FULL
+sets neither DONE nor FUSE_SLOT. A reset before the first bit of a record
+is blown leaves the slot blank.
 
-RELOAD or PROGRAM while the controller is busy is refused and sets
-REFUSED. A FUSE_CMD write with both bits set is refused too. A reset ends a
-pulse at once and leaves an interrupted slot, which later loads skip and
-later programs step over.
+The timing of a PROGRAM whose write takes effect at edge e is given in the
+following symbols.
+
+======  ===================================================================
+Symbol  Meaning
+======  ===================================================================
+E       end of the list when PROGRAM starts
+k       non-blank slots that the blank check steps over, so the record
+        goes into slot E + k
+w(i)    fuse words that slot i lies in,
+        ``floor((i·S + S - 1) / 32) - floor(i·S / 32) + 1``
+n(j)    fuse words from the word of the first bit of slot E to the word of
+        the last bit of slot E + j
+B       bits blown, the 1 bits of parity, node and repair word plus the
+        valid bit
+P       FUSE_PULSE
+======  ===================================================================
+
+The blank check reads slot E + j in cycle
+``c(j) = e + 5 + RDLAT + max(n(0) + j, n(j))``. Slot E is therefore read
+in cycle e + 5 + RDLAT + w(E), and each further slot one cycle later, or
+as many cycles later as it adds fuse words when that is more. The record
+is blown in cycles c(k) + 1 to c(k) + S + B·(P + 2), and the read-back
+reads the slot in cycle ``C = c(k) + S + B·(P + 2) + 4 + RDLAT + w(E + k)``.
+BUSY reads 1 in cycles e + 1 to C. DONE, VERIFY_FAIL, FUSE_SLOT and the
+end of the list (unless the slot reads back blank) change at edge C.
+Without a step this gives
+``C = e + 9 + 2·RDLAT + 2·w(E) + S + B·(P + 2)``.
+
+The end of the list becomes E + j + 1 at edge c(j) for each slot that the
+check steps over. When it steps over the last slot, in cycle
+c(SLOTS - 1 - E), FULL is set and the end becomes the slot count at that
+edge, and BUSY reads 1 in cycles e + 1 to c(SLOTS - 1 - E). With the end at
+the slot count, FULL is set at edge e + 1 and BUSY reads 1 in cycle e + 1
+only.
+
+The formula for c(j) holds in every row for j up to 2, and beyond that as
+long as no read is held back. The check and the read-back request the fuse
+words in order, one per cycle, the check from cycle e + 3 and the read-back
+from the second cycle after the last hold. A slot is read at least three
+cycles after the word of its last bit is returned and at least one cycle
+after the previous slot. No word is requested in cycle r when the bits of
+the words requested before r, counted from the first bit of the first slot
+read, exceed ``S - 1 + 32·(RDLAT + 1)`` plus S for each slot read in
+cycles up to and including r. This holds back some reads on a longer run of
+non-blank slots.
+
+A RELOAD or PROGRAM written in a cycle in which BUSY reads 1 is refused and
+sets REFUSED. A FUSE_CMD write with both bits set is refused too. A reset
+ends a pulse at once and leaves an interrupted slot, which later loads skip
+and later programs step over.
 
 Fuse registers
 --------------
 
 FUSE_CMD holds RELOAD (bit 0) and PROGRAM (bit 1). FUSE_STATUS holds BUSY
-(bit 0, RO), LOADED (1, RO, equal to ``repair_done``) and these sticky bits,
-cleared by writing 1: DONE (2), VERIFY_FAIL (3), FULL (4), REFUSED (5),
-INTERRUPTED (6), PARITY_ERR (7), NODE_ERR (8) and WRITE_ERR (9). Bits 23:16
-count the records injected since the last load started, overridden records
-included, and saturate at 255. FUSE_PULSE holds the pulse width in bits
-15:0, and a write of 0 is refused and sets WRITE_ERR. FUSE_END holds the end
-of the list in bits 15:0 and the slot count in bits 31:16. FUSE_NODE holds
-bits 4:0, FUSE_REC_LO and FUSE_REC_HI hold the RWMAX bits of a slot's repair
-word, other bits read 0, and FUSE_CMD bits 31:2 are ignored. A write to
-FUSE_END, FUSE_SLOT or an index from 24 to 31 is ignored and sets WRITE_ERR
-of FUSE_STATUS. Writes to its read-only bits are ignored without a flag, and
+(bit 0, RO, 1 while a load or PROGRAM runs, in the cycles given in
+subsections Load and Program), LOADED (1, RO, equal to ``repair_done``) and
+these sticky bits, cleared by writing 1: DONE (2), VERIFY_FAIL (3), FULL
+(4), REFUSED (5), INTERRUPTED (6), PARITY_ERR (7), NODE_ERR (8) and
+WRITE_ERR (9). Bits 23:16 count the records injected since the last load
+started, overridden records included, and saturate at 255. FUSE_PULSE holds
+the pulse width in bits 15:0, and a write of 0 is refused and sets
+WRITE_ERR. FUSE_END holds the end of the list in bits 15:0 and the slot
+count in bits 31:16. FUSE_NODE holds bits 4:0, FUSE_REC_LO and FUSE_REC_HI
+hold the RWMAX bits of a slot's repair word, other bits read 0, and
+FUSE_CMD bits 31:2 are ignored. A write to FUSE_END, FUSE_SLOT or an index
+from 24 to 31 is ignored and sets WRITE_ERR of FUSE_STATUS. Writes to its read-only bits are ignored without a flag, and
 a sticky bit set in the cycle of its clearing write stays set.
 
 Fuse port timing
