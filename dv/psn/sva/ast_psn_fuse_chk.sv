@@ -31,7 +31,8 @@ module ast_psn_fuse_chk #(
     slot_interrupted_ss,
     slot_parity_err_ss,
     slot_node_err_ss,
-    rec_take
+    rec_take,
+    records
 );
 
   `include "ast_psn_defs.vh"
@@ -75,6 +76,7 @@ module ast_psn_fuse_chk #(
   input logic slot_parity_err_ss;
   input logic slot_node_err_ss;
   input logic rec_take;
+  input logic [AST_PSN_FS_RECORDS_W-1:0] records;
 
   // ==========================================================================
   // Pulse width model
@@ -279,6 +281,30 @@ module ast_psn_fuse_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       load_active && slot_valid_ss && up_stop |-> slot_blank_ss || (slot_num_ss == SLOTS - 1));
 
+  // ==========================================================================
+  // Record count
+  // ==========================================================================
+  // The count clears at the first cycle of every load, the one out of reset
+  // included, and holds at 255 until then. The wide sum keeps a wrap from
+  // passing as a step.
+  localparam logic [AST_PSN_FS_RECORDS_W-1:0] RECORDS_MAX = '1;
+
+  wire load_start = load_active && !active_prev;
+
+  a_records_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) load_start |=> records == '0);
+
+  a_records_step :
+  assert property (@(posedge clk) disable iff (!rst_n) !load_start |=> records == $past(
+      records
+  ) || {1'b0, records} == {1'b0, $past(
+      records
+  )} + 1'b1);
+
+  a_records_saturate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      records == RECORDS_MAX && !load_start |=> records == RECORDS_MAX);
+
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {load_active, inj_valid, repair_done, fuse_rd_en, fuse_pgm_en}
@@ -315,5 +341,6 @@ bind ast_psn_fuse ast_psn_fuse_chk #(
     .slot_interrupted_ss(slot_interrupted_ss),
     .slot_parity_err_ss (slot_parity_err_ss),
     .slot_node_err_ss   (slot_node_err_ss),
-    .rec_take           (rec_take)
+    .rec_take           (rec_take),
+    .records            (records)
 );

@@ -233,6 +233,9 @@ module ast_psn_repair_host_chk #(
   a_count_pipeline :
   assert property (event_valid_as == taken_counted);
 
+  a_count_saturate :
+  assert property (count_ss == COUNT_MAX && !do_clear |=> count_ss == COUNT_MAX);
+
   a_clean_sticky :
   assert property (!clean_ss && !do_clear |=> !clean_ss);
 

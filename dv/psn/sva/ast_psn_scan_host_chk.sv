@@ -1,10 +1,15 @@
 // ============================================================================
-// ast_psn_scan_host_chk.sv : shift and capture sequence assertions
+// ast_psn_scan_host_chk.sv : shift, capture and counter assertions
 // ============================================================================
 
-module ast_psn_scan_host_chk (
+module ast_psn_scan_host_chk #(
+    parameter int FAIL_COUNT_W = 16
+) (
     clk,
     rst_n,
+    reg_wr,
+    reg_idx,
+    reg_wdata,
     frame_end,
     frame_capture,
     frame_last_shift,
@@ -13,15 +18,22 @@ module ast_psn_scan_host_chk (
     wait_q,
     scan_en,
     scan_shift,
-    capture_en
+    capture_en,
+    shifts_q,
+    fail_count_q
 );
 
   `include "ast_psn_defs.vh"
 
   localparam integer COUNT_W = AST_PSN_SETTLE_W + 2;
+  localparam logic [AST_PSN_REG_W-1:0] SHIFTS_MAX = '1;
+  localparam logic [FAIL_COUNT_W-1:0] FAIL_COUNT_MAX = '1;
 
   input logic clk;
   input logic rst_n;
+  input logic reg_wr;
+  input logic [AST_PSN_IDX_W-1:0] reg_idx;
+  input logic [AST_PSN_REG_W-1:0] reg_wdata;
   input logic frame_end;
   input logic frame_capture;
   input logic frame_last_shift;
@@ -31,6 +43,8 @@ module ast_psn_scan_host_chk (
   input logic scan_en;
   input logic scan_shift;
   input logic capture_en;
+  input logic [AST_PSN_REG_W-1:0] shifts_q;
+  input logic [FAIL_COUNT_W-1:0] fail_count_q;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -126,11 +140,47 @@ module ast_psn_scan_host_chk (
   a_no_shift_in_sequence :
   assert property (tracked && seq_k < total |-> !scan_shift);
 
+  // ==========================================================================
+  // Counters
+  // ==========================================================================
+  // SH_SHIFTS and SH_FAIL_COUNT hold, step up by one or clear, and stay at
+  // all-ones until a CLEAR. The wide sums keep a wrap from passing as a step.
+  wire do_clear = reg_wr && reg_idx == AST_PSN_R_SH_CMD &&
+      reg_wdata == (32'd1 << AST_PSN_SHCMD_CLEAR);
+
+  a_counts_clear :
+  assert property (do_clear |=> shifts_q == '0 && fail_count_q == '0);
+
+  a_shifts_step :
+  assert property (!do_clear |=> shifts_q == $past(
+      shifts_q
+  ) || {1'b0, shifts_q} == {1'b0, $past(
+      shifts_q
+  )} + 1'b1);
+
+  a_shifts_saturate :
+  assert property (shifts_q == SHIFTS_MAX && !do_clear |=> shifts_q == SHIFTS_MAX);
+
+  a_fail_count_step :
+  assert property (!do_clear |=> fail_count_q == $past(
+      fail_count_q
+  ) || {1'b0, fail_count_q} == {1'b0, $past(
+      fail_count_q
+  )} + 1'b1);
+
+  a_fail_count_saturate :
+  assert property (fail_count_q == FAIL_COUNT_MAX && !do_clear |=> fail_count_q == FAIL_COUNT_MAX);
+
 endmodule
 
-bind ast_psn_scan_host ast_psn_scan_host_chk u_scan_host_chk (
+bind ast_psn_scan_host ast_psn_scan_host_chk #(
+    .FAIL_COUNT_W(FAIL_COUNT_W)
+) u_scan_host_chk (
     .clk             (clk),
     .rst_n           (rst_n),
+    .reg_wr          (reg_wr),
+    .reg_idx         (reg_idx),
+    .reg_wdata       (reg_wdata),
     .frame_end       (frame_end),
     .frame_capture   (frame_capture),
     .frame_last_shift(frame_last_shift),
@@ -139,5 +189,7 @@ bind ast_psn_scan_host ast_psn_scan_host_chk u_scan_host_chk (
     .wait_q          (wait_q),
     .scan_en         (scan_en),
     .scan_shift      (scan_shift),
-    .capture_en      (capture_en)
+    .capture_en      (capture_en),
+    .shifts_q        (shifts_q),
+    .fail_count_q    (fail_count_q)
 );
