@@ -170,6 +170,11 @@ module ast_psn_fuse_chk #(
   a_done_low_in_load :
   assert property (@(posedge clk) disable iff (!rst_n) load_active |-> !repair_done);
 
+  // No register read reaches the root while a load runs, because the ingress
+  // drops every word then, so BUSY in a load is checked here alone.
+  a_busy_in_load :
+  assert property (@(posedge clk) disable iff (!rst_n) load_active |-> busy);
+
   // ==========================================================================
   // Slot stream handshake
   // ==========================================================================
