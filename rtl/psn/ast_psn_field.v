@@ -189,8 +189,8 @@ module ast_psn_field (
   assign back_shift = {SHIFT_W{1'b0}} - bit_shift_q;
   assign ins_twice  = {ins_rot, ins_rot};
   assign mask_twice = {mask_rot, mask_rot};
-  assign ins_word   = ins_twice[back_shift+:W];
-  assign ins_mask   = mask_twice[back_shift+:W];
+  assign ins_word   = ins_twice[{1'b0, back_shift}+:W];
+  assign ins_mask   = mask_twice[{1'b0, back_shift}+:W];
 
   assign ins_data   = (ins_mask & ins_word) | (~ins_mask & word_data);
 
