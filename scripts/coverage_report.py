@@ -44,6 +44,13 @@ KNOWN_KEYS = {"f", "l", "n", "t", "page", "o", "S", "h"}
 REQUIRED_KEYS = {"f", "l", "t", "page", "h"}
 KNOWN_TYPES = {"line", "branch", "user"}
 ARM_COMMENTS = {"case", "elsif"}
+
+# name of the figures' total line, and whether bound instances are pooled
+BLOCKS = {
+    "mbist": ("shipped RTL", False),
+    "psn": ("scan network RTL", True),
+}
+
 LABEL = re.compile(r"\bcov_[a-z0-9_]+\b")
 
 
@@ -241,7 +248,15 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
 
-def cover_labels(points, labels):
+def pooled(carrying):
+    """The points of one label with their bound instances added."""
+    counts = defaultdict(int)
+    for point in carrying:
+        counts[point["h"].rsplit(".", 1)[-1]] += point["count"]
+    return [{"h": name, "count": count} for name, count in counts.items()]
+
+
+def cover_labels(points, labels, pool):
     unhit = {}
     missing = []
     for label in labels:
@@ -249,6 +264,8 @@ def cover_labels(points, labels):
         if not carrying:
             missing.append(label)
             continue
+        if pool:
+            carrying = pooled(carrying)
         zero = sorted(p["h"] for p in carrying if p["count"] == 0)
         if zero:
             unhit[label] = (zero, len(carrying))
@@ -261,6 +278,7 @@ def cover_labels(points, labels):
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("data", help="merged coverage file")
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="mbist")
     parser.add_argument("--rtl-list", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--plan", required=True)
@@ -286,7 +304,9 @@ def main():
         if rule["file"] in files and rule["used"] == 0:
             problems.append(f"{rule['where']}: exclusion matches no coverage point")
 
-    print(f"{'file':<28} {'lines':>15} {'%':>7} {'branches':>15} {'%':>7} {'excluded':>9}")
+    total_name, pool = BLOCKS[args.block]
+    width = max(28, max(len(name) for name in files))
+    print(f"{'file':<{width}} {'lines':>15} {'%':>7} {'branches':>15} {'%':>7} {'excluded':>9}")
     total_lines = [0, 0]
     total_arms = [0, 0]
     for name in files:
@@ -297,16 +317,16 @@ def main():
             if has_points(name):
                 problems.append(f"{name}: no coverage point in the data")
             else:
-                print(f"{name:<28} {'none':>15} {'':>7} {'none':>15} {'':>7} {entry['excluded']:>9}"
+                print(f"{name:<{width}} {'none':>15} {'':>7} {'none':>15} {'':>7} {entry['excluded']:>9}"
                       "  (not measured, no procedural block)")
                 continue
         total_lines = [total_lines[0] + lines[0], total_lines[1] + lines[1]]
         total_arms = [total_arms[0] + arms[0], total_arms[1] + arms[1]]
-        print(f"{name:<28} {lines[0]:>7}/{lines[1]:<7} {percent(*lines):>6.1f}% "
+        print(f"{name:<{width}} {lines[0]:>7}/{lines[1]:<7} {percent(*lines):>6.1f}% "
               f"{arms[0]:>7}/{arms[1]:<7} {percent(*arms):>6.1f}% {entry['excluded']:>9}")
     line_figure = percent(*total_lines)
     arm_figure = percent(*total_arms)
-    print(f"{'shipped RTL':<28} {total_lines[0]:>7}/{total_lines[1]:<7} {line_figure:>6.1f}% "
+    print(f"{total_name:<{width}} {total_lines[0]:>7}/{total_lines[1]:<7} {line_figure:>6.1f}% "
           f"{total_arms[0]:>7}/{total_arms[1]:<7} {arm_figure:>6.1f}%")
 
     if line_figure < args.min_line:
@@ -314,7 +334,7 @@ def main():
     if arm_figure < args.min_branch:
         problems.append(f"branch coverage {arm_figure:.1f}% is below {args.min_branch:g}%")
 
-    missing, unhit = cover_labels(points, labels)
+    missing, unhit = cover_labels(points, labels, pool)
     print(f"cover labels in the plan: {len(labels)}, hit: {len(labels) - len(missing) - len(unhit)}")
     for label in missing:
         problems.append(f"{label}: no coverage point carries this label")

@@ -53,15 +53,16 @@ COV_TOP_FILES = -f dv/tb/files.f $(if $(shell grep -s 'dv/cov/cov.f' dv/tb/files
 
 # Verilator skips a build whose sources and options are unchanged, so every
 # build is run and left to decide. A failed build fails the tests of its pair.
-# $(1) build name, $(2) top module, $(3) sources and options, $(4) make options
+# $(1) build name, $(2) top module, $(3) sources and options, $(4) make options,
+# $(5) folder, the memory BIST's when empty
 define cov_build
-	@mkdir -p $(COV_DIR)/build
-	@log=$(COV_DIR)/build/$(1).log; \
+	@mkdir -p $(or $(5),$(COV_DIR))/build
+	@log=$(or $(5),$(COV_DIR))/build/$(1).log; \
 	if timeout $(TEST_TIMEOUT) $(COV_VERILATOR) $(COV_FLAGS) --top-module $(2) $(3) \
-	     -Mdir $(COV_DIR)/build/$(1) -o V$(1) -MAKEFLAGS "$(4)" > $$log 2>&1; then \
-	  echo "PASS" > $(COV_DIR)/build/$(1).status; echo "built $(1)"; \
+	     -Mdir $(or $(5),$(COV_DIR))/build/$(1) -o V$(1) -MAKEFLAGS "$(4)" > $$log 2>&1; then \
+	  echo "PASS" > $(or $(5),$(COV_DIR))/build/$(1).status; echo "built $(if $(5),$(notdir $(5))/)$(1)"; \
 	else \
-	  echo "FAIL build $(1) ($$log)" > $(COV_DIR)/build/$(1).status; \
+	  echo "FAIL build $(1) ($$log)" > $(or $(5),$(COV_DIR))/build/$(1).status; \
 	  echo "FAIL build $(1) ($$log)"; grep -m 10 '%Error' $$log || tail -n 5 $$log; \
 	fi
 endef
@@ -77,24 +78,26 @@ $(COV_DIR)/build/unit_%.status: FORCE
 # ----------------------------------------------------------------------------
 # A run passes on exit code 0, the pass text in its log and no assertion
 # failure or error line. Every run writes its own coverage file.
-# $(1) test name, $(2) build name, $(3) plusargs
+# $(1) test name, $(2) build name, $(3) plusargs, $(4) folder, the memory
+# BIST's when empty, $(5) prefix of the result name, $(6) command run first
 define cov_run
-	@mkdir -p $(COV_DIR)/data
-	@name=$(1); log=$(COV_DIR)/$$name.log; result=$(COV_DIR)/$$name.result; \
-	data=$(COV_DIR)/data/$$name.dat; rm -f $$data; \
-	status=$$(cat $(COV_DIR)/build/$(2).status 2>/dev/null || echo "FAIL build $(2): no status"); \
+	@mkdir -p $(or $(4),$(COV_DIR))/data
+	@name=$(1); dir=$(or $(4),$(COV_DIR)); log=$$dir/$$name.log; result=$$dir/$$name.result; \
+	data=$$dir/data/$$name.dat; rm -f $$data; : > $$log; \
+	status=$$(cat $$dir/build/$(2).status 2>/dev/null || echo "FAIL build $(2): no status"); \
 	if [ "$$status" != "PASS" ]; then \
-	  echo "$$status" > $$log; line="FAIL cov.$$name: $$status"; \
+	  echo "$$status" > $$log; line="FAIL cov.$(5)$$name: $$status"; \
+	$(if $(strip $(6)),elif ! $(6) >> $$log 2>&1; then line="FAIL cov.$(5)$$name: case generation failed";) \
 	else \
-	  cmd="$(COV_DIR)/build/$(2)/V$(2) $(COV_RUN_FLAGS) $(3) +verilator+coverage+file+$$data"; \
-	  echo "$$cmd" > $$log; \
+	  cmd="$$dir/build/$(2)/V$(2) $(COV_RUN_FLAGS) $(3) +verilator+coverage+file+$$data"; \
+	  echo "$$cmd" >> $$log; \
 	  timeout $(TEST_TIMEOUT) $$cmd >> $$log 2>&1; rc=$$?; \
-	  if [ $$rc -eq 124 ]; then line="FAIL cov.$$name: time-out after $(TEST_TIMEOUT) s"; \
-	  elif [ $$rc -ne 0 ]; then line="FAIL cov.$$name: exit code $$rc"; \
-	  elif ! grep -q "$(COV_PASS_TEXT)" $$log; then line="FAIL cov.$$name: no '$(COV_PASS_TEXT)' line in log"; \
-	  elif grep -q -E '%(Error|Fatal)|Assertion failed' $$log; then line="FAIL cov.$$name: error line in log"; \
-	  elif [ ! -s $$data ]; then line="FAIL cov.$$name: no coverage file"; \
-	  else line="PASS cov.$$name"; fi; \
+	  if [ $$rc -eq 124 ]; then line="FAIL cov.$(5)$$name: time-out after $(TEST_TIMEOUT) s"; \
+	  elif [ $$rc -ne 0 ]; then line="FAIL cov.$(5)$$name: exit code $$rc"; \
+	  elif ! grep -q "$(COV_PASS_TEXT)" $$log; then line="FAIL cov.$(5)$$name: no '$(COV_PASS_TEXT)' line in log"; \
+	  elif grep -q -E '%(Error|Fatal)|Assertion failed' $$log; then line="FAIL cov.$(5)$$name: error line in log"; \
+	  elif [ ! -s $$data ]; then line="FAIL cov.$(5)$$name: no coverage file"; \
+	  else line="PASS cov.$(5)$$name"; fi; \
 	fi; \
 	echo "$$line" > $$result; echo "$$line"
 endef
@@ -122,35 +125,91 @@ coverage-builds: $(COV_BUILDS:%=$(COV_DIR)/build/%.status)
 coverage-results: $(COV_TESTS:%=$(COV_DIR)/%.result)
 
 # ----------------------------------------------------------------------------
+# Scan network builds and runs
+# ----------------------------------------------------------------------------
+# The scan network's test lists are read after this file, so every list and
+# prerequisite that names them is expanded a second time, once all makefiles
+# are read. Each test of PSN_TOP_TESTS runs on the build of its row.
+PSN_COV_DIR        = $(COV_DIR)/psn
+PSN_COV_LIST      := rtl/psn/ast_psn.f
+PSN_COV_EXCLUSIONS := dv/cov/psn_exclusions.txt
+PSN_COV_PLAN      := doc/psn_test_plan.rst
+PSN_COV_FILES      = $(addprefix -f ,$(wildcard dv/psn/cov/cov.f)) $(wildcard dv/psn/cov/psn_cov.vlt)
+
+# The runs take seconds, so the C++ is compiled at -O0, which cuts a build's
+# compile time by about a third.
+PSN_COV_CXX       := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 OBJCACHE=
+PSN_COV_RUN_FLAGS := +verilator+rand+reset+2
+
+PSN_COV_TESTS      = $(PSN_UNIT_DIRS:%=unit.%) $(PSN_TOP_TESTS:%=top.%) $(PSN_SYS_TESTS:%=sys.%)
+PSN_COV_RESULTS    = $(PSN_COV_TESTS:%=$(PSN_COV_DIR)/%.result)
+
+.PHONY: coverage-psn-results
+.PRECIOUS: $(PSN_COV_DIR)/build/unit_%.status $(PSN_COV_DIR)/build/top_%.status
+.SECONDEXPANSION:
+
+$(PSN_COV_DIR)/build/unit_%.status: FORCE
+	$(call cov_build,unit_$*,tb_$*,-f dv/psn/unit/$*/files.f $(PSN_COV_FILES),$(PSN_COV_CXX),$(PSN_COV_DIR))
+
+$(PSN_COV_DIR)/build/top_%.status: FORCE
+	$(call cov_build,top_$*,tb_psn,-f dv/psn/tb/files.f $(PSN_COV_FILES) -GCONFIG=$*,$(PSN_COV_CXX),$(PSN_COV_DIR))
+
+$(PSN_COV_DIR)/build/sys.status: FORCE
+	$(call cov_build,sys,tb_psn_sys,-Idv/include -f dv/psn/sys/files.f $(PSN_COV_FILES),$(PSN_COV_CXX),$(PSN_COV_DIR))
+
+$(PSN_COV_DIR)/unit.%.result: $(PSN_COV_DIR)/build/unit_%.status FORCE
+	$(call cov_run,unit.$*,unit_$*,$(PSN_COV_RUN_FLAGS),$(PSN_COV_DIR),psn.)
+
+$(PSN_COV_DIR)/top.%.result: $$(PSN_COV_DIR)/build/top_$$(or $$(PSN_CONFIG_$$*),-without-row).status FORCE
+	$(call cov_run,top.$*,top_$(or $(PSN_CONFIG_$*),-without-row),$(PSN_COV_RUN_FLAGS) +case_dir=$(PSN_COV_DIR)/case/$*,$(PSN_COV_DIR),psn.,$(call PSN_GEN,$*,$(PSN_COV_DIR)/case/$*))
+
+$(PSN_COV_DIR)/sys.%.result: $(PSN_COV_DIR)/build/sys.status FORCE
+	$(call cov_run,sys.$*,sys,$(PSN_COV_RUN_FLAGS) $(PSN_SYS_ARGS_$*),$(PSN_COV_DIR),psn.)
+
+coverage-psn-results: $$(PSN_COV_RESULTS)
+
+# ----------------------------------------------------------------------------
 # Merge and report
 # ----------------------------------------------------------------------------
-coverage:
-	@mkdir -p $(COV_DIR)
-	@rm -rf $(COV_DIR)/*.result $(COV_DIR)/results.txt $(COV_DIR)/data $(COV_DIR)/merged.dat
-	@$(MAKE) --no-print-directory -k coverage-results
-	@for name in $(COV_TESTS); do \
-	  cat $(COV_DIR)/$$name.result 2>/dev/null || echo "FAIL cov.$$name: no result"; \
-	done > $(COV_DIR)/results.txt
-	@status=0; \
-	bash scripts/test_summary.sh $(COV_DIR)/results.txt $(KNOWN_FAILURES) || status=1; \
+# Each block's runs are merged on their own and checked against the block's
+# file list, exclusions and test plan. $(1) block, $(2) folder, $(3) runs,
+# $(4) result prefix, $(5) file list, $(6) exclusions, $(7) plan
+define cov_report
+	for name in $(3); do \
+	  cat $(2)/$$name.result 2>/dev/null || echo "FAIL cov.$(4)$$name: no result"; \
+	done > $(2)/results.txt; \
+	bash scripts/test_summary.sh $(2)/results.txt $(KNOWN_FAILURES) || status=1; \
 	files=""; \
-	for name in $(COV_TESTS); do \
-	  data=$(COV_DIR)/data/$$name.dat; \
+	for name in $(3); do \
+	  data=$(2)/data/$$name.dat; \
 	  if [ -s $$data ]; then files="$$files $$data"; \
-	  elif grep -q "^cov.$$name " $(KNOWN_FAILURES); then \
-	    echo "known cov.$$name: no coverage file, its run is left out of the figures"; \
-	  else echo "FAIL coverage: no coverage file from $$name"; status=1; fi; \
+	  elif grep -q "^cov.$(4)$$name " $(KNOWN_FAILURES); then \
+	    echo "known cov.$(4)$$name: no coverage file, its run is left out of the figures"; \
+	  else echo "FAIL coverage $(1): no coverage file from $(4)$$name"; status=1; fi; \
 	done; \
 	if [ -z "$$files" ]; then \
-	  echo "FAIL coverage: no coverage file to merge"; exit 1; \
-	fi; \
-	if ! $(COV_MERGE) --write $(COV_DIR)/merged.dat $$files > $(COV_DIR)/merge.log 2>&1; then \
-	  echo "FAIL coverage: merge failed ($(COV_DIR)/merge.log)"; tail -n 5 $(COV_DIR)/merge.log; exit 1; \
-	fi; \
-	$(PYTHON) scripts/coverage_report.py $(COV_DIR)/merged.dat --rtl-list $(RTL_LIST) \
-	  --exclusions $(COV_EXCLUSIONS) --plan $(COV_PLAN) \
-	  --min-line $(COV_MIN_LINE) --min-branch $(COV_MIN_BRANCH) > $(COV_DIR)/report.txt 2>&1 \
-	  || status=1; \
-	cat $(COV_DIR)/report.txt; \
+	  echo "FAIL coverage $(1): no coverage file to merge"; status=1; \
+	elif ! $(COV_MERGE) --write $(2)/merged.dat $$files > $(2)/merge.log 2>&1; then \
+	  echo "FAIL coverage $(1): merge failed ($(2)/merge.log)"; tail -n 5 $(2)/merge.log; status=1; \
+	else \
+	  $(PYTHON) scripts/coverage_report.py $(2)/merged.dat --block $(1) --rtl-list $(5) \
+	    --exclusions $(6) --plan $(7) \
+	    --min-line $(COV_MIN_LINE) --min-branch $(COV_MIN_BRANCH) > $(2)/report.txt 2>&1 \
+	    || status=1; \
+	  cat $(2)/report.txt; \
+	fi
+endef
+
+# Both blocks' builds and runs share one make call, so -j fills every core.
+coverage:
+	@mkdir -p $(COV_DIR) $(PSN_COV_DIR)
+	@rm -rf $(COV_DIR)/*.result $(COV_DIR)/results.txt $(COV_DIR)/data $(COV_DIR)/merged.dat \
+	  $(PSN_COV_DIR)/*.result $(PSN_COV_DIR)/results.txt $(PSN_COV_DIR)/data $(PSN_COV_DIR)/merged.dat
+	@$(MAKE) --no-print-directory -k coverage-results coverage-psn-results
+	@status=0; \
+	echo "memory BIST coverage"; \
+	$(call cov_report,mbist,$(COV_DIR),$(COV_TESTS),,$(RTL_LIST),$(COV_EXCLUSIONS),$(COV_PLAN)); \
+	echo "scan network coverage"; \
+	$(call cov_report,psn,$(PSN_COV_DIR),$(PSN_COV_TESTS),psn.,$(PSN_COV_LIST),$(PSN_COV_EXCLUSIONS),$(PSN_COV_PLAN)); \
 	if [ $$status -ne 0 ]; then echo "FAIL coverage"; fi; \
 	exit $$status
