@@ -97,9 +97,14 @@ PSN_SYS_TESTS :=
 
 PSN_TOP_CONFIGS := $(sort $(foreach test,$(PSN_TOP_TESTS),$(PSN_CONFIG_$(test))))
 
-PSN_TESTS := $(PSN_UNIT_DIRS:%=psn.unit.%) $(PSN_UNIT_DIRS:%=psn.vunit.%) \
-             $(PSN_TOP_TESTS:%=psn.top.%) $(PSN_TOP_TESTS:%=psn.vtop.%) \
-             $(PSN_SYS_TESTS:%=psn.sys.%) $(PSN_SYS_TESTS:%=psn.vsys.%) \
+# PSN_VERILATOR_RUNS=0 leaves out the Verilator runs, for a caller that has
+# just run every one of these tests under Verilator in make coverage.
+PSN_VERILATOR_RUNS ?= 1
+psn_vl_runs = $(if $(filter 1,$(PSN_VERILATOR_RUNS)),$(1))
+
+PSN_TESTS := $(PSN_UNIT_DIRS:%=psn.unit.%) $(call psn_vl_runs,$(PSN_UNIT_DIRS:%=psn.vunit.%)) \
+             $(PSN_TOP_TESTS:%=psn.top.%) $(call psn_vl_runs,$(PSN_TOP_TESTS:%=psn.vtop.%)) \
+             $(PSN_SYS_TESTS:%=psn.sys.%) $(call psn_vl_runs,$(PSN_SYS_TESTS:%=psn.vsys.%)) \
              psn.model.pytest psn.model.regs_header psn.elab.refused
 ifeq ($(PSN_UNIT_DIRS),)
 PSN_TESTS += psn.unit.none
