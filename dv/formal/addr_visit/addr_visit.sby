@@ -27,7 +27,9 @@ a6: depth 132
 r24: depth 100
 
 [engines]
-smtbmc bitwuzla
+# Yices proved task a6_o3 in 39 s alone, where Bitwuzla took about 20
+# minutes alone and 28 beside other runs, at the same depth.
+smtbmc yices
 
 [script]
 a4_o0: read_slang -I . --top fv_addr_visit -G WORDS=16 -G COL_BITS=2 -G ORDER=0 fv_addr_visit.sv ast_addr_gen.v
