@@ -7,7 +7,9 @@
 # ----------------------------------------------------------------------------
 MUTANT_SCRIPT  := scripts/mutants.py
 MUTANT_JOBS    ?= 6
-MUTANT_TIMEOUT ?= 120
+# m13 hangs the pause test until its cycle watchdog of 3,000,000 edges ends
+# it, which took 104 to 110 s, so the wall-clock limit leaves room above it.
+MUTANT_TIMEOUT ?= 300
 
 # Units whose rows run in CI, each added once its own tests pass
 MUTANT_CI_UNITS ?= addr_gen apb_regs collar element_rom fail_fifo lookahead mbist order_file \
