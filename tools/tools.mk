@@ -6,7 +6,9 @@
 # Simulator
 # ----------------------------------------------------------------------------
 SIM             := poppy sim
-SIM_FLAGS       := --seed 1
+# A run ends at its 40th error, so that a failing run with a checker firing
+# every cycle writes a short log, not one of several gigabytes.
+SIM_FLAGS       := --seed 1 --stop-after-errors 40
 SIM_TOP         := --top
 SIM_INCDIR      := -I
 SIM_PARAM       := -G
