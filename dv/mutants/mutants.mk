@@ -7,8 +7,8 @@
 # ----------------------------------------------------------------------------
 MUTANT_SCRIPT  := scripts/mutants.py
 MUTANT_JOBS    ?= 6
-# m13 hangs the pause test until its cycle watchdog of 3,000,000 edges ends
-# it, which took 104 to 110 s, so the wall-clock limit leaves room above it.
+# The slowest kill, m02 by the cycle watchdog of 3,000,000 edges, took 29 to
+# 58 s, so the wall-clock limit leaves room for a loaded machine.
 MUTANT_TIMEOUT ?= 300
 
 # Units whose rows run in CI, each added once its own tests pass
