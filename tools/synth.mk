@@ -19,7 +19,7 @@ SYNTH_DIR       = $(BUILD)/synth
 # ----------------------------------------------------------------------------
 # cluster1 is the production FFT cluster. full reads the tables of
 # syn/include, eight ports of 65,536 x 72 at latency 3.
-SYNTH_RUNS             := cluster1 full psn
+SYNTH_RUNS             := cluster1 full psn lbist_prod lbist_large
 SYNTH_CLUSTER_cluster1 := 1
 SYNTH_INCLUDE_cluster1 :=
 SYNTH_CLUSTER_full     := 4
@@ -34,6 +34,14 @@ SYNTH_PARAM_psn        := CONFIG
 SYNTH_SDC_psn          := syn/ast_psn.sdc
 SYNTH_BYPASS_psn       := 0
 
+# lbist_prod is the logic BIST's production row and lbist_large its largest.
+SYNTH_CLUSTER_lbist_prod  := 0
+SYNTH_CLUSTER_lbist_large := 3
+$(foreach run,lbist_prod lbist_large,$(eval SYNTH_INCLUDE_$(run) :=) \
+  $(eval SYNTH_TOP_$(run) := ast_lbist) $(eval SYNTH_LIST_$(run) := rtl/lbist/ast_lbist.f) \
+  $(eval SYNTH_PARAM_$(run) := CONFIG) $(eval SYNTH_SDC_$(run) := syn/ast_lbist.sdc) \
+  $(eval SYNTH_BYPASS_$(run) := 0))
+
 # defaults of the memory BIST's runs
 synth_top    = $(or $(SYNTH_TOP_$(1)),$(RTL_TOP))
 synth_list   = $(or $(SYNTH_LIST_$(1)),$(RTL_LIST))
@@ -41,7 +49,7 @@ synth_param  = $(or $(SYNTH_PARAM_$(1)),CLUSTER)
 synth_sdc    = $(or $(SYNTH_SDC_$(1)),$(SYNTH_SDC))
 synth_bypass = $(or $(SYNTH_BYPASS_$(1)),1)
 
-.PHONY: synth synth-clean $(SYNTH_RUNS:%=synth-%)
+.PHONY: synth synth-clean synth-lbist $(SYNTH_RUNS:%=synth-%)
 
 # ----------------------------------------------------------------------------
 # One run
@@ -105,6 +113,14 @@ $(SYNTH_RUNS:%=synth-%): synth-%: rtl-present
 synth:
 	@status=0; \
 	for run in $(SYNTH_RUNS); do \
+	  $(MAKE) --no-print-directory synth-$$run || status=1; \
+	done; \
+	exit $$status
+
+# both rows of the logic BIST
+synth-lbist:
+	@status=0; \
+	for run in lbist_prod lbist_large; do \
 	  $(MAKE) --no-print-directory synth-$$run || status=1; \
 	done; \
 	exit $$status
