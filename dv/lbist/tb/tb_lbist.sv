@@ -518,6 +518,8 @@ module tb_lbist #(
       #1;
       check_pins();
       if (apb_at.exists(cycle)) check_access(apb_at[cycle]);
+      else if (prdata !== 32'd0)
+        mismatch("prdata (no access)", "00000000", $sformatf("%h", prdata));
       foreach (flop_lines[f]) check_flop(flop_lines[f]);
     end
   endtask
