@@ -205,7 +205,7 @@ module ast_lbist_regs (
   wire write_locked = write_clean & sel_setting & busy_q;
   wire write_collision = write_clean & por_accept;
   wire ctrl_write = write_clean & sel_ctrl & ~por_accept;
-  wire setting_write = write_clean & sel_setting & ~busy_q & ~por_accept;
+  wire setting_ok = write & full_strobe & ~busy_q & ~por_accept;
   wire read_bad_addr = read & ~sel_mapped;
 
   // CTRL commands
@@ -230,60 +230,77 @@ module ast_lbist_regs (
   reg [AST_LBIST_P_W-1:0] p_q;
   reg [AST_LBIST_MISR_W-1:0] golden_q;
 
+  // Each register has its own write strobe, so that no single enable fans
+  // out to every setting flop on the path from the APB address.
+  wire write_seed = setting_ok & sel_seed;
+  wire write_patterns = setting_ok & sel_patterns;
+  wire write_shift = setting_ok & sel_shift;
+  wire write_capture = setting_ok & sel_capture;
+  wire write_golden = setting_ok & sel_golden;
+  wire [AST_LBIST_MASK_WORDS-1:0] write_mask = {AST_LBIST_MASK_WORDS{setting_ok}} & sel_mask;
+
   // A power-on start loads the row's values, so reads show what runs.
   always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) seed_q <= RST_SEED;
+    else if (por_accept) seed_q <= RST_SEED;
+    else if (write_seed) seed_q <= pwdata;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) n_q <= RST_N;
+    else if (por_accept) n_q <= RST_N;
+    else if (write_patterns) n_q <= pwdata[0+:AST_LBIST_N_W];
+  end
+
+  always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seed_q   <= RST_SEED;
-      n_q      <= RST_N;
-      l_q      <= RST_L;
-      d_q      <= RST_D;
-      i_q      <= RST_I;
-      s_q      <= RST_S;
-      p_q      <= RST_P;
-      golden_q <= RST_GOLDEN;
+      l_q <= RST_L;
+      d_q <= RST_D;
+      i_q <= RST_I;
     end else if (por_accept) begin
-      seed_q   <= RST_SEED;
-      n_q      <= RST_N;
-      l_q      <= RST_L;
-      d_q      <= RST_D;
-      i_q      <= RST_I;
-      s_q      <= RST_S;
-      p_q      <= RST_P;
-      golden_q <= RST_GOLDEN;
-    end else if (setting_write) begin
-      if (sel_seed) seed_q <= pwdata;
-      if (sel_patterns) n_q <= pwdata[0+:AST_LBIST_N_W];
-      if (sel_shift) begin
-        l_q <= pwdata[AST_LBIST_SHIFT_L_LSB+:AST_LBIST_L_W];
-        d_q <= pwdata[AST_LBIST_SHIFT_D_LSB+:AST_LBIST_D_W];
-        i_q <= pwdata[AST_LBIST_SHIFT_I_LSB+:AST_LBIST_I_W];
-      end
-      if (sel_capture) begin
-        s_q <= pwdata[AST_LBIST_CAPTURE_S_LSB+:AST_LBIST_S_W];
-        p_q <= pwdata[AST_LBIST_CAPTURE_P_LSB+:AST_LBIST_P_W];
-      end
-      if (sel_golden) golden_q <= pwdata;
+      l_q <= RST_L;
+      d_q <= RST_D;
+      i_q <= RST_I;
+    end else if (write_shift) begin
+      l_q <= pwdata[AST_LBIST_SHIFT_L_LSB+:AST_LBIST_L_W];
+      d_q <= pwdata[AST_LBIST_SHIFT_D_LSB+:AST_LBIST_D_W];
+      i_q <= pwdata[AST_LBIST_SHIFT_I_LSB+:AST_LBIST_I_W];
     end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s_q <= RST_S;
+      p_q <= RST_P;
+    end else if (por_accept) begin
+      s_q <= RST_S;
+      p_q <= RST_P;
+    end else if (write_capture) begin
+      s_q <= pwdata[AST_LBIST_CAPTURE_S_LSB+:AST_LBIST_S_W];
+      p_q <= pwdata[AST_LBIST_CAPTURE_P_LSB+:AST_LBIST_P_W];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) golden_q <= RST_GOLDEN;
+    else if (por_accept) golden_q <= RST_GOLDEN;
+    else if (write_golden) golden_q <= pwdata;
   end
 
   // chain mask, only bits below CH are stored
   reg [CH-1:0] mask_q;
-  reg [CH-1:0] mask_d;
 
-  integer chain;
+  genvar chain;
 
-  always @* begin
-    mask_d = mask_q;
-    for (chain = 0; chain < CH; chain = chain + 1) begin
-      if (sel_mask[chain/REG_W]) mask_d[chain] = pwdata[chain%REG_W];
+  generate
+    for (chain = 0; chain < CH; chain = chain + 1) begin : g_mask
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) mask_q[chain] <= RST_MASK[chain];
+        else if (por_accept) mask_q[chain] <= RST_MASK[chain];
+        else if (write_mask[chain/REG_W]) mask_q[chain] <= pwdata[chain%REG_W];
+      end
     end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) mask_q <= RST_MASK[CH-1:0];
-    else if (por_accept) mask_q <= RST_MASK[CH-1:0];
-    else if (setting_write) mask_q <= mask_d;
-  end
+  endgenerate
 
   // ==========================================================================
   // Settings check
