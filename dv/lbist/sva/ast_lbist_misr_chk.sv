@@ -1,0 +1,102 @@
+// ============================================================================
+// ast_lbist_misr_chk.sv : MISR updates against the polynomial
+// ============================================================================
+
+module ast_lbist_misr_chk (
+    clk,
+    rst_n,
+    clear,
+    enable,
+    in_valid,
+    in_data,
+    golden,
+    state,
+    match
+);
+
+  `include "ast_lbist_defs.vh"
+
+  parameter integer K = 2;
+  parameter [AST_LBIST_MISR_W-1:0] MISR_POLY = 1;
+  parameter [AST_LBIST_MAX_K*AST_LBIST_MISR_W-1:0] MISR_IN = 0;
+
+  input logic clk;
+  input logic rst_n;
+  input logic clear;
+  input logic enable;
+  input logic in_valid;
+  input logic [K-1:0] in_data;
+  input logic [AST_LBIST_MISR_W-1:0] golden;
+  input logic [AST_LBIST_MISR_W-1:0] state;
+  input logic match;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // A simulation that starts with rst_n already low gives no reset edge, so
+  // the checks wait for the first clock edge seen in reset.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  default disable iff (!rst_n || !reset_seen);
+
+  // Checks that look back a cycle start one edge after the reset release,
+  // because the attempt at the release edge sees inputs of the reset cycle.
+  logic live_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) live_q <= 1'b0;
+    else live_q <= 1'b1;
+  end
+
+  // ==========================================================================
+  // Reference update
+  // ==========================================================================
+  function automatic logic [AST_LBIST_MISR_W-1:0] misr_next(logic [AST_LBIST_MISR_W-1:0] m,
+                                                            logic [K-1:0] y);
+    logic [AST_LBIST_MISR_W-1:0] next;
+    next[0] = m[AST_LBIST_MISR_W-1];
+    for (int i = 1; i < AST_LBIST_MISR_W; i++)
+    next[i] = m[i-1] ^ (MISR_POLY[i] & m[AST_LBIST_MISR_W-1]);
+    for (int k = 0; k < K; k++)
+    if (y[k]) next = next ^ MISR_IN[k*AST_LBIST_MISR_W+:AST_LBIST_MISR_W];
+    return next;
+  endfunction
+
+  logic take;
+
+  assign take = in_valid && enable && !clear;
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+  a_clear :
+  assert property (live_q && clear |=> state == '0);
+
+  a_update :
+  assert property (live_q && take |=> state == misr_next($past(state), $past(in_data)));
+
+  a_hold :
+  assert property (live_q && !clear && !take |=> $stable(state));
+
+  a_match :
+  assert property (match == (state == golden));
+
+  a_known :
+  assert property (!$isunknown({state, match}));
+
+  // ==========================================================================
+  // Cover
+  // ==========================================================================
+  c_two_updates :
+  cover property (take ##1 take);
+
+  c_match_after_update :
+  cover property (take ##1 match);
+
+endmodule
