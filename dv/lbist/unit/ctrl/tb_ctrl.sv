@@ -527,6 +527,14 @@ module tb_ctrl;
     end
   endtask
 
+  task automatic abort_once(int n, int l, int d, int s, int p, int b);
+    set_run(n, l, d, 0, s, p, 1'b0);
+    random_words(50);
+    p_abort = b;
+    run_case($sformatf("self-test ABORT at %s N=%0d L=%0d D=%0d S=%0d P=%0d", at(b), n, l, d, s, p
+             ));
+  endtask
+
   // words in every cycle of every window and in no other cycle
   task automatic gapless_stream(int n, int l, int i, int s, int p);
     int open_edge;
@@ -604,6 +612,7 @@ module tb_ctrl;
     self_test(12, 1, 1, 1, 1);
     self_test(3, 9, 5, 7, 3);
     self_test(1, 20, 16, 15, 4);
+    self_test(1, 4096, 1, 2, 2);
     for (int r = 0; r < 24; r++) begin
       n = pick(1, 4);
       l = pick(1, 12);
@@ -619,6 +628,7 @@ module tb_ctrl;
     abort_sweep(2, 2, 6, 0, 3, 3, 1'b0, 50);
     abort_sweep(1, 3, 1, 0, 15, 4, 1'b0, 50);
     abort_sweep(1, 4, 16, 0, 2, 1, 1'b0, 50);
+    abort_once(16_777_215, 2, 1, 1, 1, 300);
 
     // compression
     gapless_stream(2, 4, 3, 2, 2);
