@@ -27,6 +27,10 @@ it compared at least one cycle and found no mismatch.
 Every test runs in the simulator and under Verilator, each from a random
 initial state of the design's registers and of the core's flops.
 
+The inputs of cycle t are driven at the falling edge inside cycle t, and the
+outputs of cycle t are compared one time unit later. A reset asserted in
+cycle t therefore shows in the outputs of cycle t.
+
 Testbench core
 ==============
 
@@ -64,6 +68,37 @@ Faults act on a flop's capture function only, never on a shift.
   the flop captures the value from before pulse j - 1. The first pulse of
   a sequence is unaffected, so P = 1 never detects a transition fault.
 
+A capture sequence is the run of capture pulses since the last shift pulse,
+and its pulses count from 1. A fault acts from the cycle of its ``fault``
+line on and is never removed.
+
+Standard core
+-------------
+
+Each test row has a standard core, drawn by the reference model from a fixed
+seed of the row. Its chain lengths are unequal, the longest chain has exactly
+LCHAIN flops, and on ONEFLOP every chain has one flop. Every capture op
+except XSRC is used, and one input in four comes from the flop's own chain,
+the others from any chain, so that an error spreads across chains at the
+next capture pulse. The GOLDEN reset value of a test row is the model's
+signature of the row's power-on run on this core.
+
+A test that needs X sources turns flops of the standard core into X sources.
+Every other flop that read such a flop is rewired to a flop that is not an X
+source, unless the test places an X reader on purpose. The X spread core has
+one X source in chain 1 and one BUF reader of it in chain 2, and nothing
+reads that reader, so at P = 1 only chain 1 can hold an X after the last
+pulse and at P = 2 chains 1 and 2 can.
+
+X list
+------
+
+The model lists the chains that can hold an unknown value after the last
+pulse of a capture sequence of P pulses. An X source is unknown after every
+pulse, and a flop is unknown after a pulse when its function reads a flop
+that could be unknown before that pulse. The list is structural, so it holds
+whatever values were loaded, and it is the list of chains to mask.
+
 Case files
 ==========
 
@@ -81,6 +116,7 @@ core.txt
    flop <c> <i> <op> <a_chain> <a_flop> <b_chain> <b_flop>
 
 Every flop of every chain has one ``flop`` line. Unused inputs are 0 0.
+The chain lines come before the flop lines.
 
 stim.txt
 --------
@@ -89,27 +125,34 @@ One command per line, ``<cycle> <command> <arguments>``, in cycle order. An
 input set for cycle t is driven from the falling edge inside cycle t and
 holds until changed.
 
-======================================  ======================================
-Command                                 Meaning
-======================================  ======================================
-``rst <level>``                         ``rst_n``
-``por <level>``                         ``por_start``
-``ch <valid> <word hex>``               ``ch_in_valid`` and ``ch_in``
-``func <level>``                        the core's functional clock enable
-``apbw <addr hex> <data hex> <strb>     APB write whose access edge is
-<pslverr>``                             <cycle>; setup in cycle - 1
-``apbr <addr hex> <data hex>            APB read, prdata and pslverr checked
-<pslverr>``                             at the access edge <cycle>
-``apbsave <addr hex> <slot>``           read and keep the value in a slot
-``apbdiffer <addr hex> <slot>``         read and require a value different
-                                        from the slot's
-``fault <kind> <c> <i>``                kind sa0, sa1, str or stf
-``xseed <seed>``                        reseed the X source generator
-``xmode <rand|x>``                      X sources random or ``1'bx``
-``flop <c> <i> <value>``                require core flop (c, i) to hold the
-                                        value in cycle <cycle>
-``end``                                 last cycle of the test
-======================================  ======================================
+================================================  ========================================
+Command                                           Meaning
+================================================  ========================================
+``rst <level>``                                   ``rst_n``
+``por <level>``                                   ``por_start``
+``ch <valid> <word hex>``                         ``ch_in_valid`` and ``ch_in``
+``func <level>``                                  the core's functional clock enable
+``apbw <addr hex> <data hex> <strb> <pslverr>``   APB write whose access edge is <cycle>,
+                                                  set up in the cycle before
+``apbr <addr hex> <data hex> <pslverr>``          APB read, prdata and pslverr checked at
+                                                  the access edge <cycle>
+``apbsave <addr hex> <slot>``                     read and keep the value in a slot
+``apbdiffer <addr hex> <slot>``                   read and require a value different from
+                                                  the slot's
+``fault <kind> <c> <i>``                          kind sa0, sa1, str or stf
+``xseed <seed>``                                  reseed the X source generator
+``xmode <rand|x>``                                X sources random or ``1'bx``
+``flop <c> <i> <value>``                          require core flop (c, i) to hold the
+                                                  value in cycle <cycle>
+``end``                                           last cycle of the test
+================================================  ========================================
+
+The file starts in cycle 1 with ``rst 0`` and the first value of every other
+input. Addresses are two hex digits and data eight. The strobe ``<strb>`` is
+decimal, so a full write has 15. The access edges of two APB commands are at
+least two cycles apart, and no APB command falls in a cycle in which
+``pready`` is low. A flop value is 0 or 1. A read that gets ``pslverr``
+expects ``prdata`` of 0.
 
 expect.txt
 ----------
@@ -122,4 +165,99 @@ One line for cycle 1 and one for every cycle in which an output changes::
 The testbench compares the outputs of every cycle with the latest line at or
 before it. A set bit of ``ch_out_xmask`` marks an output bit that the model
 gives as unknown, which is compared only in four-state runs, where it must be
-``x``.
+``x``. ``ch_out`` and ``ch_out_xmask`` have ceil(K / 4) hex digits and
+``chain_si`` has ceil(CH / 4), with chain c at bit c. No line comes after the
+cycle of the ``end`` line.
+
+Reference model
+===============
+
+The reference model in ``dv/lbist/model`` is a cycle model of the block, the
+clock controller and the testbench core. ``gen_case.py --test NAME --config
+ROW --out DIR`` writes the three case files of a scenario, and the rows are
+read from the committed configuration include. A scenario fails to generate
+when a check of its own fails, for example a run length that differs from
+the formula, a fault that leaves the signature unchanged or a GOLDEN reset
+value that is not the model's.
+
+Where the interface specification leaves a detail open, the model takes the
+readings below. A test depends on one of them only where the table says so.
+
+======================================  =====================================
+Situation                               Model
+======================================  =====================================
+Address with paddr[1:0] not 0           outside the map
+ABORT accepted in the final exit        ABORTED set, PASS and FAIL low at
+                                        the done edge
+PATTERN after an ABORT that takes       no further increment (abort_capture,
+effect                                  abort_load)
+ABORT whose access edge is a + 1        not modelled, never tested
+Write at an accepted por_start rise     COLLISION, whatever the address
+with another error
+OVERRUN                                 set at the decision edge of the
+                                        dropped word
+Signature with unknown bits (random-X   a mismatch with GOLDEN when at least
+run)                                    24 bits are unknown, otherwise the
+                                        case is not generated
+======================================  =====================================
+
+The last reading assumes that the testbench's X draws make a match with
+GOLDEN as unlikely as aliasing, and ``apbdiffer`` after two runs with
+different X seeds rests on the same assumption.
+
+Top-level tests
+===============
+
+The tests of ``dv/lbist/tb/tests.mk`` are these. Each starts with a reset
+and checks every STATUS, MISR, PRPG and PATTERN read against the model.
+
+======================  ==========  =========================================
+Test                    Row         Content
+======================  ==========  =========================================
+good_<row>              each        good core passes with the run length of
+                                    the formula (N = 2 on LARGE)
+shift_delay             SMALL       D = 1, 2 and 16
+capture_setup           SMALL       S = 1 and 15
+capture_pulses          SMALL       P = 1 to 4
+patterns_one            SMALL       N = 1
+patterns_many           MINIMAL     N = 1000
+load_lchain             SMALL       L = LCHAIN on unequal chains from a
+                                    random start, then L above LCHAIN
+load_oneflop            ONEFLOP     L = 1
+reads_during_run        SMALL       MISR, PRPG, PATTERN and STATUS read in
+                                    every phase
+selftest_ch_out         SMALL       ch_out with masked chains and D = 3
+stuck_<row>             each        one stuck-at fault, FAIL with the
+                                    model's signature, the stuck flop's
+                                    value after the first capture
+transition_rise, _fall  SMALL       missed at P = 1, caught at P = 2
+two_chain_errors        SMALL       two chains fail once, three shifts
+                                    apart, in the only pattern
+x_masked                SMALL       X sources masked, two X seeds
+x_spread_masked         SMALL       P = 2, both chains of the X list
+                                    masked
+x_spread_unmasked       SMALL       P = 2, only the P = 1 list masked,
+                                    signatures of two X seeds differ
+x_fourstate_masked      SMALL       four-state X, masked
+x_fourstate_unmasked    SMALL       four-state X on ``ch_out``
+regs_<row>              three rows  register map, fields, pslverr
+refuse_causes           SMALL       causes 1 to 7, combined causes, SEED
+                                    = 0 in compression mode
+refuse_short_load       SMALL       L below LCHAIN refused
+write_before_start      SMALL       settings write two cycles before
+                                    START
+busy_writes             SMALL       START, por_start and settings writes
+                                    while busy, CLEAR
+por_release             SMALL       por_start high through reset release
+por_after_writes        SMALL       por_start after software settings
+por_collision           SMALL       por_start rise at a START, a settings
+                                    write and a CLEAR
+abort_load, _capture,   SMALL       ABORT in a load, a capture sequence,
+_entry, _exit                       the entry and the final exit
+reset_load, _capture    SMALL       rst_n in a load and in a capture
+                                    sequence, access at r + 2
+golden_<row>            each        power-on run passes with the row's
+                                    GOLDEN
+======================  ==========  =========================================
+
+The two four-state tests run in the simulator only.
