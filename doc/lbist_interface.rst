@@ -445,11 +445,15 @@ set and b is not the done edge. ABORTED is set at b.
 * If the last shift of load k <= N was enabled at or before b, the capture
   sequence of load k is completed as scheduled.
 * The exit then starts at edge x = max(b + 1, lp + S), where lp is the pulse
-  edge of the last pulse of the run, or b + 1 when there was none.
-  ``scan_en`` is low from x, ``test_mode`` falls at x + S, and ``done``
-  rises at x + S + 1 with PASS and FAIL low.
+  edge of the last pulse of the run. A run without a pulse takes lp = b + 1,
+  so x = b + 1 + S. ``scan_en`` makes no scheduled rise after b, is low from
+  x, ``test_mode`` falls at x + S, and ``done`` rises at x + S + 1 with PASS
+  and FAIL low. PATTERN does not increment after b.
 * An ABORT that comes when load N + 1's last shift is already enabled, or
   after an earlier ABORT, sets ABORTED and changes no timing.
+* An ABORT at a + 1, which only a write in the cycle after a por_start
+  rise can give, acts on the run from a + 2 as above. On a refused run it
+  sets ABORTED beside REFUSED and changes no timing.
 
 Power-on start
 --------------
