@@ -312,7 +312,7 @@ def standard_core(row, seed=None):
     rng = random.Random(seed)
     lengths = standard_lengths(rng, row.ch, row.lchain)
     flops = [(c, i) for c in range(row.ch) for i in range(lengths[c])]
-    ops = list(LOGIC_OPS) * (len(flops) // len(LOGIC_OPS) + 1)
+    ops = list(LOGIC_OPS) + [rng.choice(LOGIC_OPS) for _ in range(len(flops) - len(LOGIC_OPS))]
     rng.shuffle(ops)
     funcs = [[None] * length for length in lengths]
     for n, (c, i) in enumerate(flops):

@@ -319,10 +319,9 @@ class Scenario:
         idle cycles put before word index of a load. Returns with the last
         word driven and the channel inputs idle again.
         """
-        run = self.block.run
-        if run is None or run.a != a or run.mode != bk.MODE_COMPRESS:
+        if self.block.start_edge != a or self.block.start_mode != bk.MODE_COMPRESS:
             raise ScenarioError('no compression run from edge %d' % a)
-        s, p = run.s, run.p
+        s, p = self.block.settings.s, self.block.settings.p
         next_cycle = a + 2 * s
         for index, words in enumerate(loads):
             for position, word in enumerate(words):
