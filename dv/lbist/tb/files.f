@@ -1,3 +1,4 @@
 -f rtl/lbist/ast_lbist.f
+-f dv/lbist/sva/sva.f
 dv/lbist/tb/lbist_core.sv
 dv/lbist/tb/tb_lbist.sv

@@ -35,7 +35,7 @@ module tb_lbist #(
   // ==========================================================================
   // Pins
   // ==========================================================================
-  logic                        clk = 1'b1;
+  logic                        clk = 1'b0;
   logic                        rst_n = 1'b1;
   logic                        psel = 1'b0;
   logic                        penable = 1'b0;
@@ -62,6 +62,10 @@ module tb_lbist #(
   logic                        func_clk_en = 1'b0;
   logic                        core_clk;
 
+  // A random start state can hold the reset synchronizer's output low from
+  // time 0, and then the units' asynchronous resets see no falling edge. The
+  // clock therefore gives one edge before cycle 1, with rst_n already at its
+  // cycle 1 level, as a power-on reset held through a clock edge would.
   always #5 clk = ~clk;
 
   // ==========================================================================
@@ -350,7 +354,7 @@ module tb_lbist #(
   // Checks
   // ==========================================================================
   int cycle = 0;
-  int edges = 0;
+  int edges = -1;
   int mismatches = 0;
   int compared_cycles = 0;
   int apb_checks = 0;
@@ -468,6 +472,7 @@ module tb_lbist #(
       paddr   = stim_addr[s][AST_LBIST_ADDR_W-1:0];
       pwdata  = stim_op[s] == ST_APBW ? stim_data[s] : '0;
       pstrb   = stim_op[s] == ST_APBW ? 4'(stim_b[s]) : 4'b0000;
+      pprot   = 3'(s);
     end else if (apb_at.exists(cycle)) begin
       penable = 1'b1;
     end else begin
@@ -477,9 +482,8 @@ module tb_lbist #(
       paddr   = '0;
       pwdata  = '0;
       pstrb   = '0;
+      pprot   = 3'(cycle);
     end
-    // pprot is ignored by the block, so it moves
-    pprot = 3'(cycle);
   endtask
 
   task automatic apply(int s);
@@ -547,6 +551,9 @@ module tb_lbist #(
     if (!$value$plusargs("case_dir=%s", dir)) $fatal(1, "tb_lbist: +case_dir= is missing");
     read_stim();
     read_expect();
+    for (int s = 0; s < stim_op.size() && stim_cycle[s] == 1; s++) begin
+      if (stim_op[s] == ST_RST) rst_n = stim_a[s] != 0;
+    end
     if (exp_cycle[exp_cycle.size()-1] > end_cycle)
       $fatal(
           1,
