@@ -17,3 +17,30 @@ lbist-encoding:
 	$(PYTHON) dv/lbist/model/measure_encoding.py --config $(LBIST_ENCODING_CONFIG) \
 	  --cubes $(LBIST_ENCODING_CUBES) --care $(LBIST_ENCODING_CARE) \
 	  --seed $(LBIST_ENCODING_SEED) --target $(LBIST_ENCODING_TARGET)
+
+# ----------------------------------------------------------------------------
+# Compression runs of encoded cubes
+# ----------------------------------------------------------------------------
+LBIST_TOP_TESTS                     += compress_prod
+LBIST_CONFIG_compress_prod          := 0
+LBIST_TOP_TESTS                     += compress_e1
+LBIST_CONFIG_compress_e1            := 5
+LBIST_TOP_TESTS                     += compress_e8
+LBIST_CONFIG_compress_e8            := 6
+LBIST_TOP_TESTS                     += compress_gaps
+LBIST_CONFIG_compress_gaps          := 4
+LBIST_TOP_TESTS                     += compress_overrun
+LBIST_CONFIG_compress_overrun       := 4
+LBIST_TOP_TESTS                     += compress_init_zero
+LBIST_CONFIG_compress_init_zero     := 4
+LBIST_TOP_TESTS                     += compress_init_max
+LBIST_CONFIG_compress_init_max      := 4
+LBIST_TOP_TESTS                     += compress_x_fourstate
+LBIST_CONFIG_compress_x_fourstate   := 4
+LBIST_TOP_TESTS                     += compress_then_selftest
+LBIST_CONFIG_compress_then_selftest := 4
+LBIST_TOP_TESTS                     += compress_reset_load
+LBIST_CONFIG_compress_reset_load    := 4
+
+# four-state X source, simulator only
+LBIST_SIM_ONLY                      += compress_x_fourstate
