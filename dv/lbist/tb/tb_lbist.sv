@@ -551,6 +551,12 @@ module tb_lbist #(
     if (!$value$plusargs("case_dir=%s", dir)) $fatal(1, "tb_lbist: +case_dir= is missing");
     read_stim();
     read_expect();
+
+    // start state, before the reset
+    repeat (8) #0;
+    $display("tb_lbist: design outputs at time 0 %s", $isunknown
+             ({test_mode, scan_en, core_clk_en, done, pass, ch_out_valid, ch_out, chain_si})
+             ? "unknown (four-state start)" : "known (random start)");
     for (int s = 0; s < stim_op.size() && stim_cycle[s] == 1; s++) begin
       if (stim_op[s] == ST_RST) rst_n = stim_a[s] != 0;
     end
