@@ -554,9 +554,9 @@ module tb_lbist #(
 
     // start state, before the reset
     repeat (8) #0;
-    $display("tb_lbist: design outputs at time 0 %s", $isunknown
-             ({test_mode, scan_en, core_clk_en, done, pass, ch_out_valid, ch_out, chain_si})
-             ? "unknown (four-state start)" : "known (random start)");
+    if ($isunknown({test_mode, scan_en, core_clk_en, done, pass, ch_out_valid, ch_out, chain_si}))
+      $display("tb_lbist: design outputs at time 0 unknown (four-state start)");
+    else $display("tb_lbist: design outputs at time 0 known (random start)");
     for (int s = 0; s < stim_op.size() && stim_cycle[s] == 1; s++) begin
       if (stim_op[s] == ST_RST) rst_n = stim_a[s] != 0;
     end
