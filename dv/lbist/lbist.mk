@@ -119,6 +119,8 @@ LBIST_TB_MISS = $(if $(wildcard dv/lbist/tb/files.f),,dv/lbist/tb/files.f is mis
 LBIST_SIM_SEED = 1
 lbist_sim_init = $(if $(filter $(1),$(LBIST_SIM_ONLY)),,$(call SIM_RANDOM_INIT,$(LBIST_SIM_SEED)))
 
+# SIM_RANDOM_INIT takes its module from RTL_TOP, which these runs point at
+# the logic BIST.
 $(TEST_DIR)/lbist.top.%.result: RTL_TOP = $(LBIST_TOP)
 $(TEST_DIR)/lbist.top.%.result: FORCE
 	$(call run_test,lbist.top.$*,sh -c '$(call LBIST_GEN,$*,$(TEST_DIR)/lbist/sim/$*) && $(SIM) $(SIM_FILELIST) dv/lbist/tb/files.f $(SIM_TOP) tb_lbist $(SIM_PARAM)CONFIG=$(LBIST_CONFIG_$*) $(SIM_FLAGS) $(call lbist_sim_init,$*) $(LBIST_SIM_ARGS_$*) +case_dir=$(TEST_DIR)/lbist/sim/$*',$(call LBIST_TB_MISS,$*),$(SIM_PASS_TEXT))
