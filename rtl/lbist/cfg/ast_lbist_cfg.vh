@@ -62,7 +62,7 @@ localparam [5-1:0] AST_LBIST_MINIMAL_D = 5'h01;
 localparam [4-1:0] AST_LBIST_MINIMAL_I = 4'hf;
 localparam [4-1:0] AST_LBIST_MINIMAL_S = 4'h1;
 localparam [3-1:0] AST_LBIST_MINIMAL_P = 3'h1;
-localparam [32-1:0] AST_LBIST_MINIMAL_GOLDEN = 32'h00000000;
+localparam [32-1:0] AST_LBIST_MINIMAL_GOLDEN = 32'hfec3adfb;
 localparam [128-1:0] AST_LBIST_MINIMAL_MASK = 128'h00000000000000000000000000000000;
 
 // ----------------------------------------------------------------------------
@@ -86,7 +86,7 @@ localparam [5-1:0] AST_LBIST_ONEFLOP_D = 5'h01;
 localparam [4-1:0] AST_LBIST_ONEFLOP_I = 4'h4;
 localparam [4-1:0] AST_LBIST_ONEFLOP_S = 4'h2;
 localparam [3-1:0] AST_LBIST_ONEFLOP_P = 3'h2;
-localparam [32-1:0] AST_LBIST_ONEFLOP_GOLDEN = 32'h00000000;
+localparam [32-1:0] AST_LBIST_ONEFLOP_GOLDEN = 32'hedab0c60;
 localparam [128-1:0] AST_LBIST_ONEFLOP_MASK = 128'h00000000000000000000000000000000;
 
 // ----------------------------------------------------------------------------
@@ -110,7 +110,7 @@ localparam [5-1:0] AST_LBIST_LARGE_D = 5'h01;
 localparam [4-1:0] AST_LBIST_LARGE_I = 4'h8;
 localparam [4-1:0] AST_LBIST_LARGE_S = 4'h4;
 localparam [3-1:0] AST_LBIST_LARGE_P = 3'h2;
-localparam [32-1:0] AST_LBIST_LARGE_GOLDEN = 32'h00000000;
+localparam [32-1:0] AST_LBIST_LARGE_GOLDEN = 32'hb95d1b09;
 localparam [128-1:0] AST_LBIST_LARGE_MASK = 128'h00000000000000000000000000000000;
 
 // ----------------------------------------------------------------------------
@@ -134,7 +134,7 @@ localparam [5-1:0] AST_LBIST_SMALL_D = 5'h01;
 localparam [4-1:0] AST_LBIST_SMALL_I = 4'h8;
 localparam [4-1:0] AST_LBIST_SMALL_S = 4'h2;
 localparam [3-1:0] AST_LBIST_SMALL_P = 3'h2;
-localparam [32-1:0] AST_LBIST_SMALL_GOLDEN = 32'h00000000;
+localparam [32-1:0] AST_LBIST_SMALL_GOLDEN = 32'h8399c177;
 localparam [128-1:0] AST_LBIST_SMALL_MASK = 128'h00000000000000000000000000000000;
 
 // ----------------------------------------------------------------------------
@@ -158,7 +158,7 @@ localparam [5-1:0] AST_LBIST_E1_D = 5'h02;
 localparam [4-1:0] AST_LBIST_E1_I = 4'hf;
 localparam [4-1:0] AST_LBIST_E1_S = 4'h3;
 localparam [3-1:0] AST_LBIST_E1_P = 3'h1;
-localparam [32-1:0] AST_LBIST_E1_GOLDEN = 32'h00000000;
+localparam [32-1:0] AST_LBIST_E1_GOLDEN = 32'h83294bcd;
 localparam [128-1:0] AST_LBIST_E1_MASK = 128'h00000000000000000000000000000000;
 
 // ----------------------------------------------------------------------------
@@ -182,7 +182,7 @@ localparam [5-1:0] AST_LBIST_E8_D = 5'h01;
 localparam [4-1:0] AST_LBIST_E8_I = 4'h8;
 localparam [4-1:0] AST_LBIST_E8_S = 4'h1;
 localparam [3-1:0] AST_LBIST_E8_P = 3'h3;
-localparam [32-1:0] AST_LBIST_E8_GOLDEN = 32'h00000000;
+localparam [32-1:0] AST_LBIST_E8_GOLDEN = 32'h027cee3e;
 localparam [128-1:0] AST_LBIST_E8_MASK = 128'h00000000000000000000000000000000;
 
 // ----------------------------------------------------------------------------
