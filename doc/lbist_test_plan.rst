@@ -31,6 +31,12 @@ The inputs of cycle t are driven at the falling edge inside cycle t, and the
 outputs of cycle t are compared one time unit later. A reset asserted in
 cycle t therefore shows in the outputs of cycle t.
 
+Every case drives ``rst_n`` low in cycle 1. In a random start state the
+reset synchronizer's output can already be low, and then the units'
+asynchronous resets see no falling edge. The testbench therefore gives one
+clock edge before cycle 1 with ``rst_n`` at its cycle 1 level, and the model
+counts it as part of the reset.
+
 Testbench core
 ==============
 

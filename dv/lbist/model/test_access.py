@@ -232,3 +232,18 @@ def test_por_run_loads_reset_settings():
     assert sc.read(0x08) == row.seed
     assert sc.read(0x0C) == row.n
     assert sc.last_run().signature[0] == runs.golden(4)
+
+
+def test_abort_without_pulses_exits_s_edges_later():
+    """With no pulse in the run, lp is b + 1, so x = b + 1 + S."""
+    sc = fresh(4)
+    sc.write_settings(n=2, s=3)
+    a = sc.start()
+    b = a + 4
+    sc.run_to(b - 2)
+    sc.write(0x00, 0x4)
+    assert sc.last_access == b
+    sc.wait_done()
+    run = sc.last_run()
+    assert run.x == b + 1 + 3 and run.done == b + 1 + 2 * 3 + 1
+    assert run.shift_edges == []

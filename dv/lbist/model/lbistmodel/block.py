@@ -703,4 +703,7 @@ class Block:
             last = run.g + 2 * run.s + run.p
         else:
             last = run.last_pulse
-        run.x = b + 1 if last is None else max(b + 1, last + run.s)
+        # lp is b + 1 when the run gave no pulse
+        if last is None:
+            last = b + 1
+        run.x = max(b + 1, last + run.s)
