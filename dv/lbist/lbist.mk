@@ -102,7 +102,10 @@ LBIST_VERILATOR_RUNS ?= 1
 lbist_vl_runs = $(if $(filter 1,$(LBIST_VERILATOR_RUNS)),$(1))
 LBIST_VL_TESTS = $(filter-out $(LBIST_SIM_ONLY),$(LBIST_TOP_TESTS))
 
-LBIST_TESTS := $(LBIST_TOP_TESTS:%=lbist.top.%) $(call lbist_vl_runs,$(LBIST_VL_TESTS:%=lbist.vtop.%)) \
+LBIST_UNIT_DIRS := $(patsubst dv/lbist/unit/%/,%,$(wildcard dv/lbist/unit/*/))
+
+LBIST_TESTS := $(LBIST_UNIT_DIRS:%=lbist.unit.%) $(call lbist_vl_runs,$(LBIST_UNIT_DIRS:%=lbist.vunit.%)) \
+               $(LBIST_TOP_TESTS:%=lbist.top.%) $(call lbist_vl_runs,$(LBIST_VL_TESTS:%=lbist.vtop.%)) \
                lbist.model.pytest lbist.model.tables lbist.model.regs_header lbist.elab.refused
 ifeq ($(strip $(LBIST_TOP_TESTS)),)
 LBIST_TESTS += lbist.top.none
@@ -165,6 +168,28 @@ $(TEST_DIR)/lbist.model.regs_header.result: FORCE
 # A row with CH above 2^(K-1) must stop elaboration and name the limit.
 $(TEST_DIR)/lbist.elab.refused.result: FORCE
 	$(call run_test,lbist.elab.refused,sh -c '! $(LINT_SLANG) $(LINT_SLANG_TOP) $(LBIST_TOP) $(LINT_SLANG_PARAM)CONFIG=$(LBIST_REFUSED_CONFIG) -f $(LBIST_LIST) && echo refused as expected',,$(LBIST_REFUSED_TEXT))
+
+# ----------------------------------------------------------------------------
+# Unit testbenches
+# ----------------------------------------------------------------------------
+$(TEST_DIR)/lbist.unit.%.result: FORCE
+	$(call run_test,lbist.unit.$*,$(SIM) $(SIM_FILELIST) dv/lbist/unit/$*/files.f $(SIM_TOP) tb_$* $(SIM_FLAGS),$(if $(wildcard dv/lbist/unit/$*/files.f),,dv/lbist/unit/$*/files.f is missing),$(SIM_PASS_TEXT))
+
+$(LBIST_VL_DIR)/unit_%.status: FORCE
+	@mkdir -p $(LBIST_VL_DIR)
+	@log=$(LBIST_VL_DIR)/unit_$*.log; \
+	if timeout $(TEST_TIMEOUT) $(LBIST_VERILATOR) $(LBIST_VL_FLAGS) --top-module tb_$* \
+	     -f dv/lbist/unit/$*/files.f -Mdir $(LBIST_VL_DIR)/unit_$* -o Vunit_$* \
+	     -MAKEFLAGS "$(LBIST_VL_CXX)" > $$log 2>&1; then \
+	  echo "PASS" > $@; \
+	else \
+	  echo "FAIL build unit_$* ($$log)" > $@; \
+	fi
+
+$(TEST_DIR)/lbist.vunit.%.result: $(LBIST_VL_DIR)/unit_%.status FORCE
+	$(call run_test,lbist.vunit.$*,sh -c 'status=$$(cat $(LBIST_VL_DIR)/unit_$*.status 2>/dev/null || echo "FAIL build: no status"); \
+	  if [ "$$status" != PASS ]; then echo "$$status"; exit 1; fi; \
+	  $(LBIST_VL_DIR)/unit_$*/Vunit_$* $(LBIST_VL_RUN_FLAGS)',,$(SIM_PASS_TEXT))
 
 $(TEST_DIR)/lbist.top.none.result: FORCE
 	$(call run_test,lbist.top.none,true,no top-level test in dv/lbist/tb/tests.mk,)
