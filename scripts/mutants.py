@@ -901,8 +901,43 @@ PSN_KEYWORD_TEST = [
     (r"slot|parity|record", "psn.top.rep_reload_appended"),
 ]
 
+# The logic BIST's units are mapped to their unit benches and top-level tests.
+LBIST_UNIT_TEST = {
+    "lbist_regs": "lbist.top.regs_small",
+    "lbist_ctrl": "lbist.unit.ctrl",
+    "lbist_prpg": "lbist.unit.datapath",
+    "lbist_phase_shift": "lbist.unit.datapath",
+    "lbist_compactor": "lbist.unit.datapath",
+    "lbist_misr": "lbist.unit.datapath",
+    "lbist_clock_gate": "lbist.unit.datapath",
+    "lbist_occ": "lbist.unit.datapath",
+    "lbist": "lbist.top.good_small",
+    "reset_sync": "lbist.top.reset_load",
+    "sync": "lbist.top.por_release",
+}
+LBIST_KEYWORD_TEST = [
+    (r"por|collision", "lbist.top.por_collision"),
+    (r"abort", "lbist.top.abort_capture"),
+    (r"refus|cause|check", "lbist.top.refuse_causes"),
+    (r"lock|busy|ignored|sticky|clear", "lbist.top.busy_writes"),
+    (r"overrun", "lbist.top.compress_overrun"),
+]
+
 BLOCKS = {
     "mbist": {},
+    "lbist": {
+        "RTL_LIST": "rtl/lbist/ast_lbist.f",
+        "TABLE": ROOT / "dv" / "lbist" / "mutants" / "table.rst",
+        "RESULTS": ROOT / "dv" / "lbist" / "mutants" / "results.rst",
+        "BUILD": ROOT / "build" / "mutants_lbist",
+        "RANDOM_SEED": b"ast_lbist_mutants_1",
+        "UNIT_PREFIX": "ast_",
+        "RTL_FOLDER": "rtl/lbist",
+        "EQUIV_OPTIONS": " -G CONFIG=1",
+        "UNIT_TEST": LBIST_UNIT_TEST,
+        "TOP_UNITS": {"lbist_regs", "lbist"},
+        "KEYWORD_TEST": LBIST_KEYWORD_TEST,
+    },
     "psn": {
         "RTL_LIST": "rtl/psn/ast_psn.f",
         "TABLE": ROOT / "dv" / "psn" / "mutants" / "table.rst",
