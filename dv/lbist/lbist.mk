@@ -208,3 +208,19 @@ lbist-test:
 	  cat $(TEST_DIR)/$$name.result 2>/dev/null || echo "FAIL $$name: no result"; \
 	done > $(TEST_DIR)/lbist_results.txt
 	@bash scripts/test_summary.sh $(TEST_DIR)/lbist_results.txt $(KNOWN_FAILURES)
+
+# ----------------------------------------------------------------------------
+# Mutants
+# ----------------------------------------------------------------------------
+# Units whose rows run in CI, each added once its own tests pass
+LBIST_MUTANT_CI_UNITS ?= lbist_regs lbist_ctrl lbist_prpg lbist_phase_shift lbist_compactor \
+                         lbist_misr lbist_clock_gate lbist_occ lbist reset_sync sync
+LBIST_MUTANT_TIMEOUT  ?= 300
+
+.PHONY: mutants-lbist mutants-lbist-ci
+mutants-lbist: lbist-present
+	$(PYTHON) $(MUTANT_SCRIPT) --block lbist run --jobs $(MUTANT_JOBS) --timeout $(LBIST_MUTANT_TIMEOUT)
+
+mutants-lbist-ci: lbist-present
+	$(PYTHON) $(MUTANT_SCRIPT) --block lbist check --jobs $(MUTANT_JOBS) --timeout $(LBIST_MUTANT_TIMEOUT) \
+	  --units "$(LBIST_MUTANT_CI_UNITS)"
