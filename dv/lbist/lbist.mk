@@ -96,6 +96,7 @@ lbist-elab: lbist-present
 LBIST_TOP_TESTS :=
 LBIST_SIM_ONLY  :=
 -include dv/lbist/tb/tests.mk
+-include dv/lbist/tb/tests_cover.mk
 -include dv/lbist/model/model.mk
 
 LBIST_VERILATOR_RUNS ?= 1
