@@ -222,9 +222,9 @@ def x_spread_masked(sc):
     sc.finish()
 
 
-def _unmasked_spread_run(sc, seed, settings):
+def _unmasked_spread_run(sc, seed):
     sc.xseed(seed)
-    a = sc.start()
+    sc.start()
     sc.wait_done()
     run = sc.last_run()
     if not run.signature[1]:
@@ -241,10 +241,10 @@ def x_spread_unmasked(sc):
     sc.reset()
     sc.write_settings(golden=good_signature(sc, **dict(settings, mask=_mask_of([1, 2]))),
                       **settings)
-    run = _unmasked_spread_run(sc, 7, settings)
+    run = _unmasked_spread_run(sc, 7)
     sc.note('signature unknown bits %08x' % run.signature[1])
     sc.save(bk.R_MISR, 0)
-    run = _unmasked_spread_run(sc, 8, settings)
+    _unmasked_spread_run(sc, 8)
     sc.differ(bk.R_MISR, 0)
     sc.read(bk.R_PATTERN)
     sc.read(bk.R_PRPG)

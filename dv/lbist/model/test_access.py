@@ -1,5 +1,5 @@
 # ============================================================================
-# test_access.py : access unit, start, abort and reset against the register map
+# test_access.py : access unit, start, abort and reset against the map
 # ============================================================================
 import pytest
 

@@ -1,20 +1,9 @@
 # ============================================================================
-# block.py : cycle model of ast_lbist with its clock controller and core
+# block.py : block, clock controller and core, cycle by cycle
 # ============================================================================
-"""Cycle model of the block, the clock controller and the testbench core.
-
-``Block.cycle(inputs)`` takes the inputs driven in cycle t and returns the
-outputs seen in that cycle (after an asynchronous reset of the same cycle),
-then moves every register across edge t. Cycle t ends at edge t.
-
-The model follows the specification's events, not a structure: the run
-controller keeps the run's edges (a, g_k, x and the done edge) and acts on
-each edge as the run tables say.
-"""
 from dataclasses import dataclass
 
 from . import gf2
-from .core import X
 
 # ----------------------------------------------------------------------------
 # Register map and fields
@@ -211,6 +200,9 @@ class Run:
 # Block
 # ----------------------------------------------------------------------------
 class Block:
+    """The run controller follows the run tables edge by edge (a, g_k, x and
+    the done edge) rather than the unit structure, so that the model stays
+    independent of the design."""
 
     def __init__(self, row, core):
         if core.chains != row.ch:
@@ -224,7 +216,7 @@ class Block:
         self.events = []
         self.runs = []
         self._reset_all()
-        # the reset synchronizer starts asserted; cycle 1 must drive rst_n low
+        # the reset synchronizer starts asserted, and cycle 1 drives rst_n low
         self.rst_sync1 = 0
         self.rst_sync2 = 0
 
@@ -336,6 +328,9 @@ class Block:
                        self.chain_si)
 
     def cycle(self, inp):
+        """Outputs seen in cycle t with the inputs driven in it, after an
+        asynchronous reset of the same cycle, then every register moved
+        across edge t."""
         t = self.edge + 1
         if not inp.rst_n:
             self._reset_all()
@@ -650,8 +645,8 @@ class Block:
                     run.words = 0
                     if run.mode == MODE_SELFTEST:
                         self._shift(t, run, act, 0)
-                    elif self._window_word(t, run, act, abort_req):
-                        pass
+                    else:
+                        self._window_word(t, run, act)
 
         if run.x is not None:
             if t == run.x:
@@ -660,11 +655,10 @@ class Block:
                 self.test_mode = 0
         return act
 
-    def _window_word(self, t, run, act, abort_req):
+    def _window_word(self, t, run, act):
         """A channel word decided at the edge that opens a window."""
-        word_valid = self.ch_valid_q
-        if not word_valid:
-            return False
+        if not self.ch_valid_q:
+            return
         if act.get('overrun'):
             act.pop('overrun')
             run.dropped.remove(t)
@@ -674,7 +668,6 @@ class Block:
         else:
             run.words += 1
             self._shift(t, run, act, self.ch_word_q)
-        return True
 
     def _shift(self, t, run, act, word):
         row = self.row

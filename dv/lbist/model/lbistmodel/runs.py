@@ -17,7 +17,7 @@ def selftest_signature(config, core=None, faults=(), xsources_unknown_ok=False, 
         sc.fault(kind, chain, flop)
     if settings:
         sc.write_settings(**settings)
-    # GOLDEN is left alone, so the run may fail; only its signature counts
+    # GOLDEN is left alone, so the run may fail, and only its signature counts
     a = sc.start()
     done = sc.wait_done()
     run = sc.last_run()

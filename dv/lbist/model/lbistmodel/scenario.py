@@ -1,14 +1,6 @@
 # ============================================================================
 # scenario.py : stimulus builder and case writer for the top-level testbench
 # ============================================================================
-"""A scenario drives the block model cycle by cycle and records what it
-drove (stim.txt), the core it used (core.txt) and every output the model
-gives (expect.txt). Every call that drives something moves the model, so
-``self.now`` is always the next cycle to be driven.
-
-Set-up that changes the core (``use_core``) comes before the first cycle.
-A scenario starts with ``reset()``.
-"""
 import os
 
 from . import block as bk
@@ -29,6 +21,10 @@ def hex_digits(bits):
 
 
 class Scenario:
+    """Drives the block model and records the stimulus, the core and every
+    output of the model. Every call that drives something moves the model,
+    so ``self.now`` is always the next cycle to be driven. ``use_core``
+    comes before the first cycle, and a scenario starts with ``reset()``."""
 
     def __init__(self, config, name='scenario', seed=1):
         self.config = config
