@@ -15,7 +15,7 @@ from lbistmodel import tables  # noqa: E402
 from lbistmodel.scenario import Scenario  # noqa: E402
 
 SCENARIO_MODULES = ('scenarios_selftest', 'scenarios_faults', 'scenarios_access',
-                    'scenarios_control', 'scenarios_compress')
+                    'scenarios_control', 'scenarios_compress', 'scenarios_cover')
 
 
 def find(name):
