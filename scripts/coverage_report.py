@@ -49,6 +49,7 @@ ARM_COMMENTS = {"case", "elsif"}
 BLOCKS = {
     "mbist": ("shipped RTL", False),
     "psn": ("scan network RTL", True),
+    "lbist": ("logic BIST RTL", True),
 }
 
 LABEL = re.compile(r"\bcov_[a-z0-9_]+\b")

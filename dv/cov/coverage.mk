@@ -169,6 +169,40 @@ $(PSN_COV_DIR)/sys.%.result: $(PSN_COV_DIR)/build/sys.status FORCE
 coverage-psn-results: $$(PSN_COV_RESULTS)
 
 # ----------------------------------------------------------------------------
+# Logic BIST builds and runs
+# ----------------------------------------------------------------------------
+# The logic BIST's lists are also read after this file. Every top-level test
+# that Verilator can run (all but LBIST_SIM_ONLY) runs on the build of its
+# row, from a case folder of its own, and each unit testbench once.
+LBIST_COV_DIR        = $(COV_DIR)/lbist
+LBIST_COV_LIST      := rtl/lbist/ast_lbist.f
+LBIST_COV_EXCLUSIONS := dv/cov/lbist_exclusions.txt
+LBIST_COV_PLAN      := doc/lbist_test_plan.rst
+LBIST_COV_FILES      = $(addprefix -f ,$(wildcard dv/lbist/cov/cov.f)) $(wildcard dv/lbist/cov/lbist_cov.vlt)
+LBIST_COV_CXX       := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 OBJCACHE=
+LBIST_COV_RUN_FLAGS := +verilator+rand+reset+2
+
+LBIST_COV_TESTS      = $(LBIST_UNIT_DIRS:%=unit.%) $(LBIST_VL_TESTS:%=top.%)
+LBIST_COV_RESULTS    = $(LBIST_COV_TESTS:%=$(LBIST_COV_DIR)/%.result)
+
+.PHONY: coverage-lbist-results
+.PRECIOUS: $(LBIST_COV_DIR)/build/unit_%.status $(LBIST_COV_DIR)/build/top_%.status
+
+$(LBIST_COV_DIR)/build/unit_%.status: FORCE
+	$(call cov_build,unit_$*,tb_$*,-f dv/lbist/unit/$*/files.f $(LBIST_COV_FILES),$(LBIST_COV_CXX),$(LBIST_COV_DIR))
+
+$(LBIST_COV_DIR)/build/top_%.status: FORCE
+	$(call cov_build,top_$*,tb_lbist,-f dv/lbist/tb/files.f $(LBIST_COV_FILES) -GCONFIG=$*,$(LBIST_COV_CXX),$(LBIST_COV_DIR))
+
+$(LBIST_COV_DIR)/unit.%.result: $(LBIST_COV_DIR)/build/unit_%.status FORCE
+	$(call cov_run,unit.$*,unit_$*,$(LBIST_COV_RUN_FLAGS),$(LBIST_COV_DIR),lbist.)
+
+$(LBIST_COV_DIR)/top.%.result: $$(LBIST_COV_DIR)/build/top_$$(or $$(LBIST_CONFIG_$$*),-without-row).status FORCE
+	$(call cov_run,top.$*,top_$(or $(LBIST_CONFIG_$*),-without-row),$(LBIST_COV_RUN_FLAGS) +case_dir=$(LBIST_COV_DIR)/case/$*,$(LBIST_COV_DIR),lbist.,$(call LBIST_GEN,$*,$(LBIST_COV_DIR)/case/$*))
+
+coverage-lbist-results: $$(LBIST_COV_RESULTS)
+
+# ----------------------------------------------------------------------------
 # Merge and report
 # ----------------------------------------------------------------------------
 # Each block's runs are merged on their own and checked against the block's
@@ -200,16 +234,34 @@ define cov_report
 	fi
 endef
 
-# Both blocks' builds and runs share one make call, so -j fills every core.
+LBIST_COV_CLEAN = $(LBIST_COV_DIR)/*.result $(LBIST_COV_DIR)/results.txt $(LBIST_COV_DIR)/data \
+                  $(LBIST_COV_DIR)/merged.dat $(LBIST_COV_DIR)/case
+lbist_cov_report = echo "logic BIST coverage"; \
+	$(call cov_report,lbist,$(LBIST_COV_DIR),$(LBIST_COV_TESTS),lbist.,$(LBIST_COV_LIST),$(LBIST_COV_EXCLUSIONS),$(LBIST_COV_PLAN))
+
+# Every block's builds and runs share one make call, so -j fills every core.
 coverage:
-	@mkdir -p $(COV_DIR) $(PSN_COV_DIR)
+	@mkdir -p $(COV_DIR) $(PSN_COV_DIR) $(LBIST_COV_DIR)
 	@rm -rf $(COV_DIR)/*.result $(COV_DIR)/results.txt $(COV_DIR)/data $(COV_DIR)/merged.dat \
-	  $(PSN_COV_DIR)/*.result $(PSN_COV_DIR)/results.txt $(PSN_COV_DIR)/data $(PSN_COV_DIR)/merged.dat
-	@$(MAKE) --no-print-directory -k coverage-results coverage-psn-results
+	  $(PSN_COV_DIR)/*.result $(PSN_COV_DIR)/results.txt $(PSN_COV_DIR)/data $(PSN_COV_DIR)/merged.dat \
+	  $(LBIST_COV_CLEAN)
+	@$(MAKE) --no-print-directory -k coverage-results coverage-psn-results coverage-lbist-results
 	@status=0; \
 	echo "memory BIST coverage"; \
 	$(call cov_report,mbist,$(COV_DIR),$(COV_TESTS),,$(RTL_LIST),$(COV_EXCLUSIONS),$(COV_PLAN)); \
 	echo "scan network coverage"; \
 	$(call cov_report,psn,$(PSN_COV_DIR),$(PSN_COV_TESTS),psn.,$(PSN_COV_LIST),$(PSN_COV_EXCLUSIONS),$(PSN_COV_PLAN)); \
+	$(lbist_cov_report); \
+	if [ $$status -ne 0 ]; then echo "FAIL coverage"; fi; \
+	exit $$status
+
+# The logic BIST's part alone
+.PHONY: coverage-lbist
+coverage-lbist:
+	@mkdir -p $(LBIST_COV_DIR)
+	@rm -rf $(LBIST_COV_CLEAN)
+	@$(MAKE) --no-print-directory -k coverage-lbist-results
+	@status=0; \
+	$(lbist_cov_report); \
 	if [ $$status -ne 0 ]; then echo "FAIL coverage"; fi; \
 	exit $$status
