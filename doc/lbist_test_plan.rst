@@ -267,3 +267,109 @@ golden_<row>            each        power-on run passes with the row's
 ======================  ==========  =========================================
 
 The two four-state tests run in the simulator only.
+
+Cover points
+============
+
+The features that the tests must reach are cover properties in the cover
+modules of ``dv/lbist/cov``, bound to ``ast_lbist_regs`` and
+``ast_lbist_ctrl``. They read the units' ports only. The settings check is
+computed again in the register cover module from the settings held in the
+cycle after a START, and the run controller's cover module follows a run
+from ``run_go``, ``chain_load``, ``core_clk_en`` and ``scan_en``. An input
+of cycle b + 1 (``abort_req``, ``overrun``) is placed against the shifts and
+capture pulses enabled at or before edge b.
+
+A load is in progress from its first shift until its L-th. A capture
+sequence lasts from the last shift of load k <= N to the enable edge of its
+last pulse, and the exit follows the last shift of load N + 1. A word gap is
+a cycle without a channel word in an open window that has taken at least one
+word. The reset labels are sampled at the first edge with ``rst_n`` low,
+against the phase of the cycle before, in flops that start at 0 and are not
+reset.
+
+A label counts the hits of every instance, so the unit testbench of the run
+controller adds to the controller's labels. ``make coverage`` fails while a
+label is unhit, and also when the lines or branches of the logic BIST's
+file list fall below 90 % after the exclusions of
+``dv/cov/lbist_exclusions.txt``.
+
+The following table gives each label, what hits it, and top-level tests
+that between them hit every label of the row in the last ``make coverage``
+run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Cover point
+     - What it hits
+     - Tests
+   * - cov_refuse_n_zero, cov_refuse_l_short, cov_refuse_l_long,
+       cov_refuse_d_range, cov_refuse_s_zero, cov_refuse_p_range,
+       cov_refuse_seed_zero
+     - A START refused for causes 1 to 7 in turn, with no ``run_go`` and
+       ``done`` high two cycles after the check
+     - refuse_causes, refuse_short_load
+   * - cov_refuse_combined
+     - A refused START with two or more causes at once
+     - refuse_causes
+   * - cov_seed_zero_compress
+     - SEED = 0 with the other settings in range, run in compression mode
+     - refuse_causes
+   * - cov_por_run
+     - A ``por_start`` rise while idle, with no write at its edge, and its
+       ``run_go``
+     - golden_<row>, por_release, por_after_writes
+   * - cov_por_collision, cov_por_collision_start
+     - A write, and a START write, at the edge of an accepted ``por_start``
+       rise, with ``pslverr``
+     - por_collision
+   * - cov_por_while_busy
+     - A ``por_start`` rise while BUSY
+     - busy_writes, por_collision
+   * - cov_start_while_busy, cov_write_locked
+     - START and a full-strobe settings write while BUSY, with ``pslverr``
+     - busy_writes
+   * - cov_selftest_pass, cov_selftest_fail, cov_compress_done
+     - A self-test run ending without ABORT with a matching and with a
+       differing MISR, and a compression run ending without ABORT
+     - good_<row>, stuck_<row>, compress_prod
+   * - cov_abort_entry, cov_abort_load, cov_abort_capture, cov_abort_exit
+     - The first ABORT of a run before its first shift, in a load, in a
+       capture sequence and in the exit
+     - abort_entry, abort_load, abort_capture, abort_exit
+   * - cov_abort_compress_load
+     - The first ABORT of a compression run in a load
+     - cover_compress_abort
+   * - cov_overrun_entry, cov_overrun_capture, cov_overrun_last,
+       cov_overrun_abort
+     - A dropped word before load 1's window, in a capture sequence, in the
+       exit, and after an ABORT
+     - compress_overrun, cover_compress_abort
+   * - cov_gap_init, cov_gap_last_word
+     - A word gap among the initialization words, and one before the last
+       shift word of a load
+     - compress_gaps
+   * - cov_shift_d1, cov_shift_d16
+     - A self-test run at D = 1 and at D = 16 ending without ABORT
+     - shift_delay
+   * - cov_setup_s1, cov_setup_s15
+     - A run at S = 1 and at S = 15 ending without ABORT
+     - capture_setup
+   * - cov_pulses_p1, cov_pulses_p2, cov_pulses_p3, cov_pulses_p4
+     - A run at each P from 1 to 4 ending without ABORT
+     - capture_pulses
+   * - cov_init_zero, cov_init_max
+     - A compression run at I = 0 and at I = 15 ending without ABORT
+     - compress_init_zero, compress_init_max
+   * - cov_reset_load, cov_reset_capture, cov_reset_compress_load
+     - ``rst_n`` low in a load, in a capture sequence, and in a load of a
+       compression run
+     - reset_load, reset_capture, compress_reset_load
+
+The test ``cover_compress_abort`` (row SMALL, listed in
+``dv/lbist/tb/tests_cover.mk``) was written for these points. It drops a
+word in the entry of a compression run, aborts in the middle of load 2 and
+among its initialization words with words still arriving, and then runs an
+encoded run after CLEAR.
