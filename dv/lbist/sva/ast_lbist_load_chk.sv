@@ -144,7 +144,7 @@ module ast_lbist_load_chk (
   logic   cut_now;
   logic   captures_due_now;
 
-  assign first_abort = abort_req && (run_q || run_go) && !aborted_q;
+  assign first_abort = abort_req && (run_go || (run_q && !aborted_q));
   assign cut_now = (loads_full_q + longint'(last_shift)) < n + 1;
   assign captures_due_now = (last_seen_q || last_shift) && (loads_full_q + longint'(last_shift) <= n)
       && (since_last < 2 * s + p);
