@@ -19,7 +19,8 @@ PNR_MAX_CELLS  := 40000
 # ----------------------------------------------------------------------------
 # PNR_BLOCK selects the block, and make pnr-psn is make pnr with
 # PNR_BLOCK=psn. Top, file list, top parameter, SDC and bypass reports of a
-# block are those of the synthesis run of the same name in synth.mk.
+# block are those of the synthesis run of the same name in synth.mk, or of the
+# run named by PNR_RUN_<block>.
 PNR_BLOCK      ?= mbist
 
 # The tables of syn/layout/include are read ahead of rtl/, and every CLUSTER
@@ -40,15 +41,28 @@ PNR_CONFIG_psn    := syn/layout_psn/config.mk
 PNR_FOLDER_psn    := pnr_psn
 PNR_CLOCKS_psn    := clk
 
-PNR_TOP         = $(call synth_top,$(PNR_BLOCK))
-PNR_LIST        = $(call synth_list,$(PNR_BLOCK))
-PNR_PARAM       = $(call synth_param,$(PNR_BLOCK))
-PNR_SDC         = $(call synth_sdc,$(PNR_BLOCK))
-PNR_BYPASS      = $(call synth_bypass,$(PNR_BLOCK))
+# The logic BIST lays out its production row whole, as synth-lbist_prod
+# synthesizes it.
+PNR_RUN_lbist       := lbist_prod
+PNR_VALUE_lbist      = $(SYNTH_CLUSTER_lbist_prod)
+PNR_INCLUDES_lbist  :=
+PNR_CONFIG_lbist    := syn/layout_lbist/config.mk
+PNR_FOLDER_lbist    := pnr_lbist
+PNR_CLOCKS_lbist    := clk
+PNR_PRESENT_lbist   := lbist-present
+PNR_PORTS_lbist     := 6_port_delays.rpt
+
+PNR_RUN         = $(or $(PNR_RUN_$(PNR_BLOCK)),$(PNR_BLOCK))
+PNR_TOP         = $(call synth_top,$(PNR_RUN))
+PNR_LIST        = $(call synth_list,$(PNR_RUN))
+PNR_PARAM       = $(call synth_param,$(PNR_RUN))
+PNR_SDC         = $(call synth_sdc,$(PNR_RUN))
+PNR_BYPASS      = $(call synth_bypass,$(PNR_RUN))
 PNR_VALUE       = $(PNR_VALUE_$(PNR_BLOCK))
 PNR_INCLUDES    = $(PNR_INCLUDES_$(PNR_BLOCK))
 PNR_CONFIG      = $(PNR_CONFIG_$(PNR_BLOCK))
 PNR_CLOCKS      = $(PNR_CLOCKS_$(PNR_BLOCK))
+PNR_PORTS       = $(PNR_PORTS_$(PNR_BLOCK))
 
 # ----------------------------------------------------------------------------
 # Folders and netlists
@@ -68,13 +82,14 @@ PNR_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f $(PNR_FLOW_HOME)/Make
   OPENROAD_EXE=$(PNR_ROUTER_EXE) SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST))
 
 .PHONY: pnr pnr-synth pnr-flow pnr-check pnr-clean \
-        pnr-psn pnr-psn-synth pnr-psn-flow pnr-psn-check pnr-psn-clean
+        pnr-psn pnr-psn-synth pnr-psn-flow pnr-psn-check pnr-psn-clean \
+        pnr-lbist pnr-lbist-synth pnr-lbist-flow pnr-lbist-check pnr-lbist-clean
 
 # ----------------------------------------------------------------------------
 # Synthesis of the reduced geometry
 # ----------------------------------------------------------------------------
 # The stage folder is kept for the equivalence check of both netlists.
-pnr-synth: rtl-present
+pnr-synth: $(or $(PNR_PRESENT_$(PNR_BLOCK)),rtl-present)
 	@test -n "$(PDK_ROOT)" || { echo "FAIL pnr synthesis: PDK_ROOT is not set"; exit 1; }
 	@test -f $(SYNTH_LIBERTY) || { echo "FAIL pnr synthesis: missing $(SYNTH_LIBERTY)"; exit 1; }
 	@test -n "$(PNR_VALUE)" || { echo "FAIL pnr synthesis: unknown block $(PNR_BLOCK)"; exit 1; }
@@ -132,9 +147,30 @@ pnr-flow:
 # ----------------------------------------------------------------------------
 # Layout checks
 # ----------------------------------------------------------------------------
+# A block that names a port report (PNR_PORTS_<block>) also fails when a port
+# other than a clock lacks a minimum or a maximum delay in the final timing.
 pnr-check:
-	@$(PYTHON) scripts/check_layout.py --reports $(PNR_REPORTS) --logs $(PNR_LOGS) \
-	  --synth $(PNR_SYNTH_DIR)/results.rpt --time $(PNR_DIR)/flow_time.txt --clocks $(PNR_CLOCKS)
+	@status=0; \
+	$(PYTHON) scripts/check_layout.py --reports $(PNR_REPORTS) --logs $(PNR_LOGS) \
+	  --synth $(PNR_SYNTH_DIR)/results.rpt --time $(PNR_DIR)/flow_time.txt --clocks $(PNR_CLOCKS) || status=1; \
+	if [ -n "$(PNR_PORTS)" ]; then \
+	  report=$(PNR_REPORTS)/$(PNR_PORTS); \
+	  ports=$$(sed -n 's/^ports \([0-9]*\)$$/\1/p' $$report 2>/dev/null); \
+	  listed=$$(grep -c '^port ' $$report 2>/dev/null); \
+	  no_min=$$(sed -n 's/^ports_without_min \([0-9]*\)$$/\1/p' $$report 2>/dev/null); \
+	  no_max=$$(sed -n 's/^ports_without_max \([0-9]*\)$$/\1/p' $$report 2>/dev/null); \
+	  if [ ! -f $$report ] || ! grep -q '^section end$$' $$report; then \
+	    echo "FAIL pnr port delays: $$report is missing or incomplete"; status=1; \
+	  elif [ -z "$$ports" ] || [ -z "$$no_min" ] || [ -z "$$no_max" ] || [ "$$ports" != "$$listed" ] || [ $$ports -eq 0 ]; then \
+	    echo "FAIL pnr port delays: unreadable counts in $$report"; status=1; \
+	  elif [ $$no_min -ne 0 ] || [ $$no_max -ne 0 ]; then \
+	    echo "FAIL pnr port delays: of $$ports ports, $$no_min lack a minimum and $$no_max a maximum delay"; \
+	    grep '^port .* none' $$report | head -n 10 | sed 's/^/  /'; status=1; \
+	  else \
+	    echo "PASS pnr port delays: minimum and maximum delays on all $$ports ports but the clock"; \
+	  fi; \
+	fi; \
+	exit $$status
 
 pnr:
 	@$(MAKE) --no-print-directory pnr-synth
@@ -149,6 +185,12 @@ pnr-clean:
 # ----------------------------------------------------------------------------
 pnr-psn pnr-psn-synth pnr-psn-flow pnr-psn-check pnr-psn-clean:
 	@$(MAKE) --no-print-directory $(subst pnr-psn,pnr,$@) PNR_BLOCK=psn
+
+# ----------------------------------------------------------------------------
+# Logic BIST
+# ----------------------------------------------------------------------------
+pnr-lbist pnr-lbist-synth pnr-lbist-flow pnr-lbist-check pnr-lbist-clean:
+	@$(MAKE) --no-print-directory $(subst pnr-lbist,pnr,$@) PNR_BLOCK=lbist
 
 # Included ahead of the main targets, so the next rule read stays the default.
 .DEFAULT_GOAL :=

@@ -13,7 +13,7 @@ EQUIV_DIR       = $(BUILD)/equiv
 # A run synthesizes its geometry again, with the stage folder that guides the
 # checker and the reference written from the same reading of the sources. The
 # netlist is byte for byte that of the synthesis target of the same geometry.
-EQUIV_RUNS             := cluster1 full layout psn-layout
+EQUIV_RUNS             := cluster1 full layout psn-layout lbist-layout
 EQUIV_DEFAULT_RUNS     := cluster1 full
 EQUIV_CLUSTER_cluster1 := 1
 EQUIV_INCLUDE_cluster1 :=
@@ -29,6 +29,14 @@ EQUIV_INCLUDE_psn-layout = $(PNR_INCLUDES_psn)
 EQUIV_BLOCK_psn-layout  := psn
 EQUIV_CLOCKS_psn-layout := clk
 
+# lbist-layout is the logic BIST's production row, which pnr-lbist lays out
+# whole. It is the synthesis run lbist_prod with the stage folder and the
+# reference added.
+EQUIV_CLUSTER_lbist-layout = $(PNR_VALUE_lbist)
+EQUIV_INCLUDE_lbist-layout = $(PNR_INCLUDES_lbist)
+EQUIV_BLOCK_lbist-layout   = $(PNR_RUN_lbist)
+EQUIV_CLOCKS_lbist-layout := clk
+
 # block of a run in synth.mk terms, and its clocks
 equiv_block  = $(EQUIV_BLOCK_$(1))
 equiv_top    = $(call synth_top,$(call equiv_block,$(1)))
@@ -37,10 +45,11 @@ equiv_clocks = $(or $(EQUIV_CLOCKS_$(1)),clk tck)
 # Layout run whose netlist equiv-routed replaces, by layout block
 EQUIV_ROUTED_RUN_mbist := layout
 EQUIV_ROUTED_RUN_psn   := psn-layout
+EQUIV_ROUTED_RUN_lbist := lbist-layout
 
-# Netlist to prove in place of the run's own. equiv-routed and
-# equiv-psn-routed prove the routed netlists of the layouts, and any other can
-# be given as
+# Netlist to prove in place of the run's own. equiv-routed, equiv-psn-routed
+# and equiv-lbist-routed prove the routed netlists of the layouts, and any
+# other can be given as
 #   make equiv-layout EQUIV_NETLIST=<netlist of the reduced geometry>
 EQUIV_NETLIST ?=
 
@@ -49,7 +58,7 @@ EQUIV_NETLIST ?=
 EQUIV_PHYSICAL_CELLS := sg13g2_fill_1 sg13g2_fill_2 sg13g2_fill_4 sg13g2_fill_8 \
                         sg13g2_decap_4 sg13g2_decap_8 sg13g2_antennanp
 
-.PHONY: equiv equiv-routed equiv-psn-routed $(EQUIV_RUNS:%=equiv-%)
+.PHONY: equiv equiv-routed equiv-psn-routed equiv-lbist-routed $(EQUIV_RUNS:%=equiv-%)
 
 # ----------------------------------------------------------------------------
 # One proof
@@ -150,6 +159,9 @@ equiv-routed:
 
 equiv-psn-routed:
 	@$(MAKE) --no-print-directory equiv-routed PNR_BLOCK=psn
+
+equiv-lbist-routed:
+	@$(MAKE) --no-print-directory equiv-routed PNR_BLOCK=lbist
 
 # ----------------------------------------------------------------------------
 # Gate-level simulation
@@ -262,9 +274,69 @@ gate-psn: psn-present
 	done; \
 	exit $$status
 
+# ----------------------------------------------------------------------------
+# Gate-level simulation of the logic BIST
+# ----------------------------------------------------------------------------
+# The production row is synthesized as synth-lbist_prod synthesizes it. The
+# testbench sets CONFIG on the design, which the netlist lacks, so the module
+# line of a copy gets a CONFIG parameter of the netlist's own row and nothing
+# else changes. A run must start with unknown outputs, and the testbench
+# compares every output pin with the model from cycle 1, so an output left
+# unknown by the reset fails the run.
+GATE_LBIST_RUN      := lbist_prod
+GATE_LBIST_CONFIG    = $(SYNTH_CLUSTER_$(GATE_LBIST_RUN))
+GATE_LBIST_FILELIST := dv/lbist/tb/files_gate.f
+GATE_LBIST_TESTS    := compress_prod
+GATE_LBIST_DIR       = $(GATE_DIR)/lbist
+GATE_LBIST_X_START  := design outputs at time 0 unknown
+
+.PHONY: gate-lbist
+
+gate-lbist: lbist-present
+	@test -n "$(PDK_ROOT)" || { echo "FAIL gate lbist: PDK_ROOT is not set"; exit 1; }
+	@test -f $(SYNTH_LIBERTY) || { echo "FAIL gate lbist: missing $(SYNTH_LIBERTY)"; exit 1; }
+	@test -f $(GATE_LBIST_FILELIST) || { echo "FAIL gate lbist: missing $(GATE_LBIST_FILELIST)"; exit 1; }
+	@rm -rf $(GATE_LBIST_DIR) && mkdir -p $(GATE_LBIST_DIR)
+	@dir=$(GATE_LBIST_DIR); top=$(call synth_top,$(GATE_LBIST_RUN)); \
+	if ! $(SYNTH) $(SYNTH_SCRIPT) top $$top cluster $(GATE_LBIST_CONFIG) \
+	       filelist $(call synth_list,$(GATE_LBIST_RUN)) includes "" liberty $(SYNTH_LIBERTY) \
+	       lef $(SYNTH_LEF) sdc $(call synth_sdc,$(GATE_LBIST_RUN)) threads $(EQUIV_THREADS) out $$dir \
+	       param $(call synth_param,$(GATE_LBIST_RUN)) bypass 0 > $$dir/synth.log 2>&1; then \
+	  echo "FAIL gate lbist: synthesis error ($$dir/synth.log)"; grep -m 20 -E '^(ERROR|Error)' $$dir/synth.log; exit 1; \
+	fi; \
+	sed 's/^module '$$top'(/module '$$top' #(parameter integer CONFIG = $(GATE_LBIST_CONFIG)) (/' \
+	  $$dir/$$top.v > $$dir/$${top}_netlist.v; \
+	test $$(grep -c '^module ' $$dir/$${top}_netlist.v) -eq 1 && \
+	  grep -q '^module '$$top' #(parameter integer CONFIG = $(GATE_LBIST_CONFIG)) (' $$dir/$${top}_netlist.v || \
+	  { echo "FAIL gate lbist: the netlist is not the single module $$top"; exit 1; }; \
+	sed -n 's/^Note: \[FLOW-040\] \([0-9]* cells\).*/  netlist of row $(GATE_LBIST_CONFIG): \1/p' $$dir/synth.log; \
+	status=0; \
+	for item in $(foreach test,$(GATE_LBIST_TESTS),$(test):$(LBIST_CONFIG_$(test))); do \
+	  name=$${item%%:*}; config=$${item#*:}; log=$$dir/top.$$name.log; case=$$dir/case/$$name; \
+	  if [ "$$config" != "$(GATE_LBIST_CONFIG)" ]; then \
+	    echo "FAIL gate lbist.top.$$name: written for row '$$config', the netlist is row $(GATE_LBIST_CONFIG)"; status=1; continue; \
+	  fi; \
+	  if ! $(PYTHON) dv/lbist/model/gen_case.py --test $$name --config $$config --out $$case > $$log 2>&1; then \
+	    echo "FAIL gate lbist.top.$$name: the model wrote no case ($$log)"; tail -n 5 $$log; status=1; continue; \
+	  fi; \
+	  timeout $(TEST_TIMEOUT) $(SIM) $(SIM_FILELIST) $(GATE_LBIST_FILELIST) $$dir/$${top}_netlist.v \
+	    $(GATE_CELL_MODELS) $(GATE_SIM_FLAGS) $(SIM_TOP) tb_lbist $(SIM_PARAM)CONFIG=$$config \
+	    $(SIM_FLAGS) +case_dir=$$case >> $$log 2>&1; rc=$$?; \
+	  if [ $$rc -eq 0 ] && grep -q '$(SIM_PASS_TEXT)' $$log && ! grep -q '$(GATE_LBIST_X_START)' $$log; then \
+	    echo "FAIL gate lbist.top.$$name: the netlist did not start from unknown outputs ($$log)"; status=1; \
+	  elif [ $$rc -eq 0 ] && grep -q '$(SIM_PASS_TEXT)' $$log; then \
+	    echo "PASS gate lbist.top.$$name: $$(grep -m 1 'cycles compared' $$log | sed 's/^tb_lbist: //')"; \
+	  elif [ $$rc -eq 124 ]; then \
+	    echo "FAIL gate lbist.top.$$name: time-out after $(TEST_TIMEOUT) s ($$log)"; status=1; \
+	  else \
+	    echo "FAIL gate lbist.top.$$name: exit code $$rc ($$log)"; grep -m 5 -E 'error|Error|ERROR|FATAL' $$log; status=1; \
+	  fi; \
+	done; \
+	exit $$status
+
 gate-test:
 	@status=0; \
-	for run in $(GATE_RUNS) psn; do \
+	for run in $(GATE_RUNS) psn lbist; do \
 	  $(MAKE) --no-print-directory gate-$$run || status=1; \
 	done; \
 	exit $$status
