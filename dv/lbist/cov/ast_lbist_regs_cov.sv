@@ -84,8 +84,8 @@ module ast_lbist_regs_cov (
   assign start_write = ctrl_write && pwdata[AST_LBIST_CTRL_START];
   assign por_rise = por_sync && !por_q;
 
-  // BUSY as the specification states it: set where a run is accepted, clear
-  // from the done edge on, which the done pin shows one cycle later
+  // BUSY is set where a run is accepted and clears at the done edge, which
+  // the done pin shows one cycle later.
   assign busy = busy_q && !done;
   assign start_taken = !busy && (por_rise || (start_write && !pslverr));
 
@@ -118,13 +118,13 @@ module ast_lbist_regs_cov (
     end
   end
 
-  assign causes[1] = set_n == '0;
-  assign causes[2] = set_l < L_LOW;
-  assign causes[3] = set_l > L_HIGH;
-  assign causes[4] = set_d == '0 || set_d > AST_LBIST_D_W'(AST_LBIST_D_MAX);
-  assign causes[5] = set_s == '0;
-  assign causes[6] = set_p == '0 || set_p > AST_LBIST_P_W'(AST_LBIST_P_MAX);
-  assign causes[7] = set_seed == '0 && mode_q == AST_LBIST_MODE_SELFTEST;
+  assign causes[1]   = set_n == '0;
+  assign causes[2]   = set_l < L_LOW;
+  assign causes[3]   = set_l > L_HIGH;
+  assign causes[4]   = set_d == '0 || set_d > AST_LBIST_D_W'(AST_LBIST_D_MAX);
+  assign causes[5]   = set_s == '0;
+  assign causes[6]   = set_p == '0 || set_p > AST_LBIST_P_W'(AST_LBIST_P_MAX);
+  assign causes[7]   = set_seed == '0 && mode_q == AST_LBIST_MODE_SELFTEST;
   assign first_cause = causes & -causes;
 
   // A refused run raises no run_go and shows done two cycles after the check.
