@@ -69,26 +69,54 @@ module ast_lbist_misr_chk (
   endfunction
 
   logic take;
+  logic take_q;
+  logic clear_q;
+  logic known_q;
+  logic poisoned_q;
+  logic [AST_LBIST_MISR_W-1:0] expected_q;
+  logic [AST_LBIST_MISR_W-1:0] state_q;
 
   assign take = in_valid && enable && !clear;
+
+  // An X taken from an unmasked chain stays in the state until a clear, and
+  // the four-state tests send one on purpose.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_q     <= 1'b0;
+      clear_q    <= 1'b0;
+      known_q    <= 1'b0;
+      poisoned_q <= 1'b0;
+    end else begin
+      take_q  <= take;
+      clear_q <= clear;
+      known_q <= !$isunknown({state, in_data});
+      if (clear) poisoned_q <= 1'b0;
+      else if (take && $isunknown({state, in_data})) poisoned_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    expected_q <= misr_next(state, in_data);
+    state_q    <= state;
+  end
 
   // ==========================================================================
   // Properties
   // ==========================================================================
   a_clear :
-  assert property (live_q && clear |=> state == '0);
+  assert property (live_q && clear_q |-> state == '0);
 
   a_update :
-  assert property (live_q && take |=> state == misr_next($past(state), $past(in_data)));
+  assert property (live_q && take_q && known_q |-> state == expected_q);
 
   a_hold :
-  assert property (live_q && !clear && !take |=> $stable(state));
+  assert property (live_q && !clear_q && !take_q |-> state === state_q);
 
   a_match :
-  assert property (match == (state == golden));
+  assert property (!$isunknown({state, golden}) |-> match == (state == golden));
 
   a_known :
-  assert property (!$isunknown({state, match}));
+  assert property (!poisoned_q |-> !$isunknown({state, match}));
 
   // ==========================================================================
   // Cover
