@@ -109,6 +109,34 @@ def abort_entry(sc):
     sc.finish()
 
 
+def abort_after_por(sc):
+    """ABORT in the cycle after a por_start rise, after a run that was itself
+    aborted: the power-on run takes it as b = a + 1 and exits S edges after
+    a + 2 without a shift, in self-test and at S = 1 and the row's S."""
+    sc.reset()
+    for s in (1, sc.row.s):
+        a, st = _begin(sc, n=2, s=s)
+        _abort_at(sc, a + 2 + 2 * s)
+        _after_abort(sc, _run_of(sc, a))
+        sc.set_por(1)
+        q = sc.now
+        sc.tick()
+        sc.tick()
+        sc.write(bk.R_CTRL, bk.CTRL_ABORT, err=0)
+        if sc.last_access != q + 3:
+            raise ScenarioError('ABORT not at the edge after the rise')
+        sc.tick()
+        run = _run_of(sc, q + 2)
+        _after_abort(sc, run, pattern=1)
+        if run.shift_edges or run.x != q + 4 + run.s:
+            raise ScenarioError('the power-on run did not exit at a + 2 + S')
+        sc.status(por_run=1)
+        sc.set_por(0)
+        sc.idle(3)
+    passing_run(sc, n=2)
+    sc.finish()
+
+
 def abort_exit(sc):
     """ABORT after load N + 1's last shift changes no timing and leaves PASS
     and FAIL low; ABORT at the done edge has no effect; ABORT while idle

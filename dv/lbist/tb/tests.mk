@@ -133,6 +133,8 @@ LBIST_TOP_TESTS                   += abort_capture
 LBIST_CONFIG_abort_capture        := 4
 LBIST_TOP_TESTS                   += abort_entry
 LBIST_CONFIG_abort_entry          := 4
+LBIST_TOP_TESTS                   += abort_after_por
+LBIST_CONFIG_abort_after_por      := 4
 LBIST_TOP_TESTS                   += abort_exit
 LBIST_CONFIG_abort_exit           := 4
 

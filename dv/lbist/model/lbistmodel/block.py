@@ -245,6 +245,7 @@ class Block:
         self.collision = 0
         self.overrun = 0
         self.start_edge = None
+        self.abort_at_go = None
         self.start_mode = 0
         self.check_cause = None
         self.run = None
@@ -484,11 +485,13 @@ class Block:
         if self.start_edge is not None and t == self.start_edge + 1:
             self.check_cause = settings_cause(self.settings, self.start_mode, row)
         if abort_now and self.busy and not run_end and not refuse_now:
-            if t == self.start_edge + 1:
-                raise ModelError('ABORT at edge a + 1 (%d): the specification leaves its '
-                                 'effect open' % t)
             sets.add(ST_ABORTED)
-            if self.run is not None and self.run.abort is None:
+            # At a + 1 the run starts at a + 2 and takes the ABORT as b = a + 1;
+            # a refused run only keeps ABORTED.
+            if t == self.start_edge + 1:
+                if self.check_cause == 0:
+                    self.abort_at_go = t
+            elif self.run is not None and self.run.abort is None:
                 self.run.abort = t
                 self.events.append((t, 'abort'))
         if run_end:
@@ -559,6 +562,11 @@ class Block:
         self.ring = self.settings.seed if run.mode == MODE_SELFTEST else 0
         self.misr, self.misr_x = 0, 0
         self.events.append((t, 'run_go'))
+        if self.abort_at_go is not None:
+            run.abort = self.abort_at_go
+            self.events.append((self.abort_at_go, 'abort'))
+            self.abort_at_go = None
+            self._abort_exit(run)
 
     def _run_end(self, t, misr_now):
         run = self.run
