@@ -182,8 +182,8 @@ module ast_lbist_ctrl (
   assign final_exit = (phase_q == PHASE_SETTLE) && (next_q == NEXT_EXIT);
 
   // An ABORT during the exit of a run, or after an earlier one, changes no
-  // timing.
-  assign abort_hit = abort_req && run_on && !aborted_q && !final_exit;
+  // timing. aborted_q still holds the last run's flag in the run_go cycle.
+  assign abort_hit = abort_req && run_on && (run_go || !aborted_q) && !final_exit;
 
   assign word_accept = mode_q && (phase_q == PHASE_LOAD) && ch_word_valid && !abort_hit;
   assign shift_fire = (shift_due_q && !abort_hit) || (word_accept && !init_on_q);
