@@ -546,7 +546,7 @@ Port           Dir  Width   Meaning
 =============  ===  ======  ====================================================
 APB            in   .       psel, penable, pwrite, paddr, pwdata, pstrb, pprot
 prdata         out  32      read data
-pslverr        out  1      error
+pslverr        out  1       error
 por_sync       in   1       synchronized ``por_start`` level
 set_seed       out  32      SEED
 set_n          out  24      N
