@@ -38,3 +38,4 @@ prep -top fv_lbist_ctrl_capture
 ../../../rtl/lbist/ast_lbist_defs.vh
 ../../../rtl/lbist/ast_lbist_ctrl.v
 fv_lbist_ctrl_capture.sv
+../lbist_ctrl_env/fv_lbist_ctrl_env.svh

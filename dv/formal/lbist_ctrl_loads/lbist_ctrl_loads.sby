@@ -44,3 +44,4 @@ prep -top fv_lbist_ctrl_loads
 ../../../rtl/lbist/ast_lbist_defs.vh
 ../../../rtl/lbist/ast_lbist_ctrl.v
 fv_lbist_ctrl_loads.sv
+../lbist_ctrl_env/fv_lbist_ctrl_env.svh

@@ -40,3 +40,4 @@ prep -top fv_lbist_ctrl_words
 ../../../rtl/lbist/ast_lbist_defs.vh
 ../../../rtl/lbist/ast_lbist_ctrl.v
 fv_lbist_ctrl_words.sv
+../lbist_ctrl_env/fv_lbist_ctrl_env.svh
