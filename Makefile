@@ -29,9 +29,9 @@ REGS_HEADER    := sw/ast_mbist_regs.h
 
 RTL_SOURCES = $(filter-out +% -%,$(shell cat $(RTL_LIST) 2>/dev/null))
 
-# RTL of both blocks and the geometry tables that replace rtl/cfg
+# RTL of every block and the geometry tables that replace rtl/cfg
 FORMAT_FILES = $(sort $(wildcard rtl/*.v rtl/*.vh rtl/cfg/*.vh rtl/psn/*.v rtl/psn/*.vh \
-                 rtl/psn/cfg/*.vh rtl/lbist/*.v rtl/lbist/*.vh rtl/lbist/cfg/*.vh syn/include/*.vh syn/layout/include/*.vh dv/include/*.vh))
+                 rtl/psn/cfg/*.vh rtl/lbist/*.v rtl/lbist/*.vh rtl/lbist/cfg/*.vh rtl/stc/*.v rtl/stc/*.vh rtl/stc/cfg/*.vh syn/include/*.vh syn/layout/include/*.vh dv/include/*.vh))
 
 .PHONY: all lint elab test formal header clean rtl-present format-check test-results formal-results FORCE
 all: lint test elab
@@ -86,6 +86,7 @@ lint: rtl-present
 	done; \
 	$(MAKE) --no-print-directory psn-lint || status=1; \
 	$(MAKE) --no-print-directory lbist-lint || status=1; \
+	$(MAKE) --no-print-directory stc-lint || status=1; \
 	exit $$status
 
 # ----------------------------------------------------------------------------
@@ -107,6 +108,7 @@ elab: rtl-present
 	fi; \
 	$(MAKE) --no-print-directory psn-elab || status=1; \
 	$(MAKE) --no-print-directory lbist-elab || status=1; \
+	$(MAKE) --no-print-directory stc-elab || status=1; \
 	exit $$status
 
 # ----------------------------------------------------------------------------
@@ -120,11 +122,13 @@ include dv/mutants/mutants.mk
 include dv/cov/coverage.mk
 include dv/psn/psn.mk
 include dv/lbist/lbist.mk
+include dv/stc/stc.mk
 
 ALL_TESTS := $(UNIT_DIRS:%=unit.%) $(TOP_TESTS:%=top.%) $(CASE_NAMES:%=case.%) \
              model.pytest model.ca_rules model.misr_poly model.regs_header
 ALL_TESTS += $(PSN_TESTS)
 ALL_TESTS += $(LBIST_TESTS)
+ALL_TESTS += $(STC_TESTS)
 ifeq ($(UNIT_DIRS),)
 ALL_TESTS += unit.none
 endif
