@@ -5,10 +5,11 @@
 """Write rtl/lbist/cfg/ast_lbist_cfg.vh from the row list below, or check the
 committed file. The check reads the committed constants back and tests them
 on their own: both polynomials primitive, compactor columns distinct and of
-odd weight, phase shifter channel separation of at least LMAX, MISR input
-stages that never map one chain's error onto another's within LMAX shifts,
-and the production row's reset I against the ring's spreading depth. A row
-that fails a check is never written."""
+odd weight, phase shifter channel separation of at least LMAX, no linear
+dependence among up to three chain inputs within four shifts in either
+mode, MISR input stages that never map one chain's error onto another's
+within LMAX shifts, and the production row's reset I against the ring's
+spreading depth. A row that fails a check is never written."""
 
 import argparse
 import itertools
@@ -28,6 +29,8 @@ PS_TAPS = 3
 MAX_CH = 128
 MAX_E = 8
 MAX_K = 8
+WINDOW = 4
+TAP_DRAWS = 20000
 
 # ----------------------------------------------------------------------------
 # Rows
@@ -39,15 +42,15 @@ ROWS = [
     dict(name="PROD", ch=64, e=4, k=8, lchain=512, lmax=512, encoding_target=True,
          seed=0x6A09E667, n=2048, l=512, d=1, i=15, s=4, p=2, golden=0x00000000, mask=0),
     dict(name="MINIMAL", ch=8, e=1, k=4, lchain=16, lmax=16,
-         seed=0x00000001, n=8, l=16, d=1, i=15, s=1, p=1, golden=0xFEC3ADFB, mask=0),
+         seed=0x00000001, n=8, l=16, d=1, i=15, s=1, p=1, golden=0x61C40C56, mask=0),
     dict(name="ONEFLOP", ch=8, e=2, k=4, lchain=1, lmax=16,
-         seed=0xBB67AE85, n=16, l=1, d=1, i=4, s=2, p=2, golden=0xEDAB0C60, mask=0),
+         seed=0xBB67AE85, n=16, l=1, d=1, i=4, s=2, p=2, golden=0x55558992, mask=0),
     dict(name="LARGE", ch=128, e=8, k=8, lchain=64, lmax=4096,
-         seed=0x3C6EF372, n=4, l=64, d=1, i=8, s=4, p=2, golden=0xB95D1B09, mask=0),
+         seed=0x3C6EF372, n=4, l=64, d=1, i=8, s=4, p=2, golden=0xB9E06AA0, mask=0),
     dict(name="SMALL", ch=16, e=2, k=5, lchain=24, lmax=64,
-         seed=0xA54FF53A, n=32, l=24, d=1, i=8, s=2, p=2, golden=0x8399C177, mask=0),
+         seed=0xA54FF53A, n=32, l=24, d=1, i=8, s=2, p=2, golden=0x044BC076, mask=0),
     dict(name="E1", ch=16, e=1, k=6, lchain=32, lmax=64,
-         seed=0x510E527F, n=16, l=32, d=2, i=15, s=3, p=1, golden=0x83294BCD, mask=0),
+         seed=0x510E527F, n=16, l=32, d=2, i=15, s=3, p=1, golden=0x31F67F06, mask=0),
     dict(name="E8", ch=32, e=8, k=8, lchain=32, lmax=128,
          seed=0x9B05688C, n=16, l=32, d=1, i=8, s=1, p=3, golden=0x027CEE3E, mask=0),
     # CH above 2^(K-1): refused at elaboration, never given tables
@@ -81,6 +84,121 @@ def is_primitive(poly):
 
 
 # ----------------------------------------------------------------------------
+# Chain input cells
+# ----------------------------------------------------------------------------
+# A chain input cell is a linear form over GF(2), held as a bit mask. In
+# self-test mode its variables are the ring state at the window's first
+# shift. In compression mode they are the channel bits of the load, because
+# the ring starts each load from 0 and takes the reset I initialization
+# words before the first shift word.
+def symbolic_step(state, ring, inj, word, e):
+    top = state[WIDTH - 1]
+    nxt = [top] + [state[t - 1] ^ (top if (ring >> t) & 1 else 0) for t in range(1, WIDTH)]
+    for channel, tap in enumerate(inj):
+        nxt[tap] ^= 1 << (word * e + channel)
+    return nxt
+
+
+def gf2_rank(forms):
+    pivots = {}
+    for form in forms:
+        while form:
+            top = form.bit_length() - 1
+            if top not in pivots:
+                pivots[top] = form
+                break
+            form ^= pivots[top]
+    return len(pivots)
+
+
+def cell_windows(row, ring, inj):
+    """Windows of WINDOW shifts as (mode, first shift, stage forms per shift).
+
+    Self-test windows all look alike, so one stands for them, with shifts
+    counted from its start. Compression windows are taken from the load's
+    first shift until the ring state ahead of the window has full rank. From
+    there on a window's forms are those of a free state and the window's own
+    words, the same for every later window."""
+    stages = [1 << t for t in range(WIDTH)]
+    selftest = []
+    for _ in range(WINDOW):
+        selftest.append(stages)
+        stages = [transpose_step(v, ring) for v in stages]
+    windows = [("self-test", 0, selftest)]
+
+    e = row["e"]
+    state = [0] * WIDTH
+    for word in range(row["i"]):
+        state = symbolic_step(state, ring, inj, word, e)
+    ahead = [state]
+    shifts = []
+    for first in range(row["lmax"] - WINDOW + 1):
+        while len(shifts) < first + WINDOW:
+            state = symbolic_step(state, ring, inj, row["i"] + len(shifts), e)
+            shifts.append(state)
+            ahead.append(state)
+        windows.append(("compression", first, shifts[first:first + WINDOW]))
+        if gf2_rank(ahead[first]) == WIDTH:
+            break
+    return windows
+
+
+def cell_form(stages, chain):
+    form = 0
+    for tap in chain:
+        form ^= stages[tap]
+    return form
+
+
+class WindowSet:
+    """Forms and pair sums of the chains placed so far in one window."""
+
+    def __init__(self, window):
+        self.stages = window[2]
+        self.forms = set()
+        self.pairs = set()
+
+    def chain_cells(self, chain):
+        return [cell_form(stages, chain) for stages in self.stages]
+
+    def fits(self, new):
+        for n, form in enumerate(new):
+            if form == 0 or form in self.forms or form in self.pairs or form in new[:n]:
+                return False
+            for m in range(n):
+                pair = form ^ new[m]
+                if pair in self.forms or pair in new[m + 1:n]:
+                    return False
+        return True
+
+    def add(self, new):
+        for form in new:
+            self.pairs.update(form ^ other for other in self.forms)
+            self.forms.add(form)
+
+
+def dependent_cells(cells):
+    """Sets of up to three cells, given as (form, label), whose forms are
+    linearly dependent."""
+    owner = {}
+    found = set()
+    for form, label in cells:
+        if form == 0:
+            found.add((label,))
+        owner.setdefault(form, []).append(label)
+    for form, labels in owner.items():
+        if form:
+            found.update(pair for pair in itertools.combinations(labels, 2))
+    for (first, a), (second, b) in itertools.combinations(cells, 2):
+        third = first ^ second
+        if third in (0, first, second):
+            continue
+        for c in owner.get(third, ()):
+            found.add(tuple(sorted((a, b, c))))
+    return found
+
+
+# ----------------------------------------------------------------------------
 # Table choice
 # ----------------------------------------------------------------------------
 def random_primitive(rng):
@@ -102,25 +220,38 @@ def odd_columns(ch, k):
     return cols[:ch]
 
 
-def choose_taps(rng, ring, ch, lmax):
-    """Draw each chain's taps until its sequence keeps lmax shifts away from
-    every chain drawn before, in both directions."""
+def choose_taps(rng, row, ring, inj):
+    """Draw each chain's taps until its sequence keeps LMAX shifts away from
+    every chain drawn before, in both directions, and its cells add no short
+    dependence in any window."""
     taps = []
     reach = set()
     chosen = set()
-    while len(taps) < ch:
+    windows = [WindowSet(window) for window in cell_windows(row, ring, inj)]
+    draws = 0
+    while len(taps) < row["ch"]:
+        draws += 1
+        if draws > TAP_DRAWS:
+            raise RuntimeError(f"{row['name']}: no taps for chain {len(taps)} "
+                               f"in {TAP_DRAWS} draws")
         chain = sorted(rng.sample(range(WIDTH), PS_TAPS))
         v = sum(1 << t for t in chain)
         if v in reach:
             continue
         orbit = [v]
-        for _ in range(lmax):
+        for _ in range(row["lmax"]):
             orbit.append(transpose_step(orbit[-1], ring))
         if chosen.intersection(orbit):
             continue
+        cells = [window.chain_cells(chain) for window in windows]
+        if not all(window.fits(forms) for window, forms in zip(windows, cells)):
+            continue
+        for window, forms in zip(windows, cells):
+            window.add(forms)
         taps.append(chain)
         chosen.add(v)
         reach.update(orbit)
+        draws = 0
     return taps
 
 
@@ -130,14 +261,14 @@ def choose_tables(row):
     misr = random_primitive(rng)
     while misr == ring:
         misr = random_primitive(rng)
-    taps = choose_taps(rng, ring, row["ch"], row["lmax"])
+    inj = injection_taps(row["e"])
+    taps = choose_taps(rng, row, ring, inj)
     cols = odd_columns(row["ch"], row["k"])
     while True:
         stages = [sum(1 << s for s in rng.sample(range(WIDTH), 2)) for _ in range(row["k"])]
         if not misr_faults(misr, cols, stages, row["lmax"]):
             break
-    return dict(ring=ring, inj=injection_taps(row["e"]), taps=taps, cols=cols,
-                misr=misr, stages=stages)
+    return dict(ring=ring, inj=inj, taps=taps, cols=cols, misr=misr, stages=stages)
 
 
 # ----------------------------------------------------------------------------
@@ -159,6 +290,40 @@ def separation_faults(ring, taps, lmax):
             other = owner.get(w)
             if other is not None and other != c:
                 faults.append(f"chain {other} repeats chain {c} {dist} shifts later")
+    return faults
+
+
+def cell_text(mode, chain, shift):
+    if mode == "self-test":
+        return f"chain {chain} at shift t" + (f" + {shift}" if shift else "")
+    return f"chain {chain} at shift {shift}"
+
+
+def dependence_faults(row, ring, inj, taps):
+    """Sets of up to three chain input cells within WINDOW shifts whose forms
+    are dependent, in self-test mode and in compression mode at the reset I."""
+    faults = []
+    seen = set()
+    for mode, first, stages in cell_windows(row, ring, inj):
+        cells = []
+        for offset, stage_forms in enumerate(stages):
+            for chain, chain_taps in enumerate(taps):
+                cells.append((cell_form(stage_forms, chain_taps), (first + offset, chain)))
+        for found in sorted(dependent_cells(cells)):
+            # a self-test set is reported once, with its earliest shift as t
+            if mode == "self-test" and min(shift for shift, _ in found) != 0:
+                continue
+            if (mode, found) in seen:
+                continue
+            seen.add((mode, found))
+            where = f"{mode} at I {row['i']}" if mode == "compression" else mode
+            names = [cell_text(mode, chain, shift) for shift, chain in found]
+            if len(names) == 1:
+                faults.append(f"{where}: {names[0]} is constant")
+            elif len(names) == 2:
+                faults.append(f"{where}: {names[0]} equals {names[1]}")
+            else:
+                faults.append(f"{where}: {names[0]}, {names[1]} and {names[2]} add to 0")
     return faults
 
 
@@ -220,6 +385,7 @@ def check_row(row, tables):
     if any(len(set(t)) != PS_TAPS for t in tables["taps"]):
         faults.append("phase shifter taps not distinct")
     faults += separation_faults(tables["ring"], tables["taps"], row["lmax"])
+    faults += dependence_faults(row, tables["ring"], inj, tables["taps"])
     faults += misr_faults(tables["misr"], cols, tables["stages"], row["lmax"])
     if row.get("encoding_target"):
         need = -(-WIDTH // row["e"]) + spreading_depth(inj)
@@ -398,8 +564,10 @@ def main():
             faults.append(f"{row['name']}: constant {missing} not found")
             continue
         faults += check_row(row, tables)
+        windows = len(cell_windows(row, tables["ring"], tables["inj"])) - 1
         print(f"{row['name']}: CH {row['ch']} E {row['e']} K {row['k']} LMAX {row['lmax']}, "
-              f"spreading depth {spreading_depth(tables['inj'])}, checked")
+              f"spreading depth {spreading_depth(tables['inj'])}, "
+              f"{windows} compression window{'' if windows == 1 else 's'} at I {row['i']}, checked")
     for fault in faults:
         print(f"FAIL: {fault}")
     if not faults:
