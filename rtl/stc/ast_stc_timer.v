@@ -1,0 +1,193 @@
+// ============================================================================
+// ast_stc_timer.v : step watchdog, period timer and hold wait
+// ============================================================================
+
+module ast_stc_timer (
+    clk,
+    rst_n,
+    shift,
+    wd_start,
+    wd_timeout,
+    wd_expire,
+    period,
+    periodic,
+    periodic_set,
+    timer_req,
+    hold_start,
+    hold_wait,
+    hold_expire
+);
+
+  `include "ast_stc_defs.vh"
+
+  // ==========================================================================
+  // Parameters
+  // ==========================================================================
+  // Reset PERIOD and PERIODIC of the row. A row whose PERIODIC resets to 1
+  // runs its timer from reset.
+  parameter [AST_STC_PERIOD_W-1:0] RST_PERIOD = 32'd1000;
+  parameter RST_PERIODIC = 1'b0;
+
+  localparam integer PRESCALE_W = AST_STC_MAX_SHIFT;
+  localparam integer TIMEOUT_W = AST_STC_TIMEOUT_W;
+  localparam integer SHIFT_W = AST_STC_SHIFT_W;
+  localparam integer PERIOD_W = AST_STC_PERIOD_W;
+  localparam integer HOLD_W = AST_STC_HOLD_W;
+
+  localparam [PRESCALE_W-1:0] PRESCALE_ONE = 1;
+  localparam [TIMEOUT_W-1:0] TICK_ONE = 1;
+  localparam [PERIOD_W-1:0] PERIOD_ONE = 1;
+  localparam [HOLD_W-1:0] HOLD_ONE = 1;
+  localparam [31:0] SHIFT_MAX_WORD = AST_STC_MAX_SHIFT;
+  localparam [SHIFT_W-1:0] SHIFT_MAX = SHIFT_MAX_WORD[SHIFT_W-1:0];
+
+  localparam [PERIOD_W-1:0] RST_PERIOD_LEFT = RST_PERIODIC ? RST_PERIOD - PERIOD_ONE : 0;
+  localparam RST_TIMER_REQ = RST_PERIODIC && (RST_PERIOD == PERIOD_ONE);
+
+  // ==========================================================================
+  // Ports
+  // ==========================================================================
+  input wire clk;
+  input wire rst_n;
+
+  // watchdog
+  input wire [SHIFT_W-1:0] shift;
+  input wire wd_start;
+  input wire [TIMEOUT_W-1:0] wd_timeout;
+  output reg wd_expire;
+
+  // period timer
+  input wire [PERIOD_W-1:0] period;
+  input wire periodic;
+  input wire periodic_set;
+  output wire timer_req;
+
+  // hold wait
+  input wire hold_start;
+  input wire [HOLD_W-1:0] hold_wait;
+  output reg hold_expire;
+
+  // ==========================================================================
+  // Watchdog
+  // ==========================================================================
+  // The prescaler and the tick counter hold the cycles elapsed since the
+  // start edge, so they load a count of one at that edge. The expiry flop is
+  // set one edge early, at the last cycle of the last tick.
+  reg [PRESCALE_W-1:0] prescale_q;
+  reg [PRESCALE_W-1:0] mask_q;
+  reg [TIMEOUT_W-1:0] ticks_q;
+  reg [TIMEOUT_W-1:0] tick_last_q;
+  reg wd_on_q;
+
+  reg [PRESCALE_W-1:0] start_mask;
+  wire [SHIFT_W-1:0] shift_used;
+  wire shift_zero;
+  wire start_last;
+  wire prescale_full;
+  wire wd_last;
+
+  integer bit_index;
+
+  assign shift_used = (shift > SHIFT_MAX) ? SHIFT_MAX : shift;
+  assign shift_zero = (shift_used == {SHIFT_W{1'b0}});
+
+  // 2^SHIFT - 1
+  always @* begin
+    for (bit_index = 0; bit_index < PRESCALE_W; bit_index = bit_index + 1) begin
+      start_mask[bit_index] = (bit_index < shift_used);
+    end
+  end
+
+  // a timeout of one cycle expires at the edge after the start
+  assign start_last = shift_zero && (wd_timeout == TICK_ONE);
+
+  assign prescale_full = &(prescale_q | ~mask_q);
+  assign wd_last = wd_on_q && prescale_full && (ticks_q == tick_last_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prescale_q  <= {PRESCALE_W{1'b0}};
+      mask_q      <= {PRESCALE_W{1'b0}};
+      ticks_q     <= {TIMEOUT_W{1'b0}};
+      tick_last_q <= {TIMEOUT_W{1'b0}};
+      wd_on_q     <= 1'b0;
+      wd_expire   <= 1'b0;
+    end else if (wd_start) begin
+      prescale_q  <= shift_zero ? {PRESCALE_W{1'b0}} : PRESCALE_ONE;
+      mask_q      <= start_mask;
+      ticks_q     <= shift_zero ? TICK_ONE : {TIMEOUT_W{1'b0}};
+      tick_last_q <= wd_timeout - TICK_ONE;
+      wd_on_q     <= !start_last;
+      wd_expire   <= start_last;
+    end else begin
+      if (wd_on_q) begin
+        if (prescale_full) begin
+          prescale_q <= {PRESCALE_W{1'b0}};
+          ticks_q    <= ticks_q + TICK_ONE;
+        end else begin
+          prescale_q <= prescale_q + PRESCALE_ONE;
+        end
+      end
+      wd_on_q   <= wd_on_q && !wd_last;
+      wd_expire <= wd_last;
+    end
+  end
+
+  // ==========================================================================
+  // Period timer
+  // ==========================================================================
+  // period_left_q counts down to the next request edge, at which it is 0 and
+  // the request flop is high. A PERIOD of 0 wraps to 2^32 cycles.
+  reg [PERIOD_W-1:0] period_left_q;
+  reg timer_req_q;
+
+  wire period_reload;
+
+  assign period_reload = periodic_set || (periodic && timer_req_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      period_left_q <= RST_PERIOD_LEFT;
+      timer_req_q   <= RST_TIMER_REQ;
+    end else if (period_reload) begin
+      period_left_q <= period - PERIOD_ONE;
+      timer_req_q   <= (period == PERIOD_ONE);
+    end else if (periodic) begin
+      period_left_q <= period_left_q - PERIOD_ONE;
+      timer_req_q   <= (period_left_q == PERIOD_ONE);
+    end else begin
+      timer_req_q <= 1'b0;
+    end
+  end
+
+  // A write that clears PERIODIC stops the timer at its own edge, before
+  // the flop could drop a request already set for the next edge.
+  assign timer_req = timer_req_q && periodic;
+
+  // ==========================================================================
+  // Hold wait
+  // ==========================================================================
+  reg [HOLD_W-1:0] hold_left_q;
+  reg hold_on_q;
+
+  wire hold_last;
+
+  assign hold_last = hold_on_q && (hold_left_q == HOLD_ONE);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_left_q <= {HOLD_W{1'b0}};
+      hold_on_q   <= 1'b0;
+      hold_expire <= 1'b0;
+    end else if (hold_start) begin
+      hold_left_q <= hold_wait - HOLD_ONE;
+      hold_on_q   <= (hold_wait != HOLD_ONE);
+      hold_expire <= (hold_wait == HOLD_ONE);
+    end else begin
+      if (hold_on_q) hold_left_q <= hold_left_q - HOLD_ONE;
+      hold_on_q   <= hold_on_q && !hold_last;
+      hold_expire <= hold_last;
+    end
+  end
+
+endmodule
