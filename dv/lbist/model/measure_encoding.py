@@ -3,10 +3,10 @@
 # measure_encoding.py : share of random test cubes that encode
 # ============================================================================
 """Encodes random test cubes on one configuration row with every chain as
-long as LCHAIN and L = LCHAIN, once at the row's reset I and once at I = 0,
-and prints the share that encode. Every encoded cube is run through the
-concrete ring and phase shifter to confirm its care bits. Exits 1 when the
-reset-I share is below the target."""
+long as LCHAIN and L = LCHAIN, at the row's reset I and, unless told
+otherwise, at I = 0, and prints the share that encode. Every encoded cube is
+run through the concrete ring and phase shifter to confirm its care bits.
+Exits 1 when a target is given and the reset-I share is below it."""
 import argparse
 import math
 import os
@@ -49,7 +49,9 @@ def main(argv=None):
     parser.add_argument('--cubes', type=int, default=2000)
     parser.add_argument('--care', type=float, default=1.0, help='care bits, percent of chain bits')
     parser.add_argument('--seed', type=int, default=1)
-    parser.add_argument('--target', type=float, default=99.0, help='percent at the reset I')
+    parser.add_argument('--target', type=float, default=None,
+                        help='percent at the reset I, no limit when absent')
+    parser.add_argument('--reset-only', action='store_true', help='leave out I = 0')
     args = parser.parse_args(argv)
 
     row = tables.row(args.config)
@@ -62,7 +64,7 @@ def main(argv=None):
              sum(lengths), args.cubes, args.seed))
 
     shares = {}
-    for init_words in (row.i, 0):
+    for init_words in (row.i,) if args.reset_only else (row.i, 0):
         start = time.time()
         encoded = measure(row, init_words, lengths, load_len, args.cubes, care_bits, args.seed)
         shares[init_words] = 100.0 * encoded / args.cubes
@@ -70,6 +72,9 @@ def main(argv=None):
         print('%-8s I %2d: %4d of %d cubes encode, %6.2f %%  (%.1f s)'
               % (label, init_words, encoded, args.cubes, shares[init_words], time.time() - start))
 
+    if args.target is None:
+        print('reset I share %.2f %%, no target on this row' % shares[row.i])
+        return 0
     if shares[row.i] < args.target:
         print('FAIL encoding at the reset I: %.2f %% is below %.2f %%' % (shares[row.i], args.target))
         return 1

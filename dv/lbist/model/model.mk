@@ -3,20 +3,26 @@
 # ============================================================================
 
 # ----------------------------------------------------------------------------
-# Encoding figure of the production row
+# Encoding figures of the production and largest rows
 # ----------------------------------------------------------------------------
-# Not part of make test. Fails when the reset-I share is below the budget.
-LBIST_ENCODING_CONFIG := 0
-LBIST_ENCODING_CUBES  := 2000
-LBIST_ENCODING_CARE   := 1.0
-LBIST_ENCODING_SEED   := 1
-LBIST_ENCODING_TARGET := 99.0
+# Not part of make test. Fails when the production row's reset-I share is
+# below the budget. The largest row has no budget and is measured at its
+# reset I only.
+LBIST_ENCODING_CONFIG       := 0
+LBIST_ENCODING_LARGE_CONFIG := 3
+LBIST_ENCODING_CUBES        := 2000
+LBIST_ENCODING_CARE         := 1.0
+LBIST_ENCODING_SEED         := 1
+LBIST_ENCODING_TARGET       := 99.0
 
 .PHONY: lbist-encoding
 lbist-encoding:
 	$(PYTHON) dv/lbist/model/measure_encoding.py --config $(LBIST_ENCODING_CONFIG) \
 	  --cubes $(LBIST_ENCODING_CUBES) --care $(LBIST_ENCODING_CARE) \
 	  --seed $(LBIST_ENCODING_SEED) --target $(LBIST_ENCODING_TARGET)
+	$(PYTHON) dv/lbist/model/measure_encoding.py --config $(LBIST_ENCODING_LARGE_CONFIG) \
+	  --cubes $(LBIST_ENCODING_CUBES) --care $(LBIST_ENCODING_CARE) \
+	  --seed $(LBIST_ENCODING_SEED) --reset-only
 
 # ----------------------------------------------------------------------------
 # Compression runs of encoded cubes
