@@ -1,0 +1,7 @@
++incdir+rtl/stc
++incdir+rtl/stc/cfg
+dv/stc/sva/ast_stc_pins_chk.sv
+dv/stc/sva/ast_stc_seq_chk.sv
+dv/stc/sva/ast_stc_engine_chk.sv
+dv/stc/sva/ast_stc_timer_chk.sv
+dv/stc/sva/ast_stc_bind.sv
