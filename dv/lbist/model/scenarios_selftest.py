@@ -4,7 +4,9 @@
 from lbistmodel import block as bk
 from lbistmodel import runs
 from lbistmodel.scenario import ScenarioError
-from lbistmodel.steps import identity_reads, passing_run, run_reads
+from lbistmodel.steps import good_signature, identity_reads, passing_run, run_reads
+
+SHORT_PATTERNS = 3
 
 
 # ----------------------------------------------------------------------------
@@ -120,6 +122,52 @@ def selftest_ch_out(sc):
     passing_run(sc, n=3, d=3, mask=0)
     if not sc.ch_out_log:
         raise ScenarioError('no compactor word seen')
+    sc.finish()
+
+
+# ----------------------------------------------------------------------------
+# Short runs of the production row, also run on its netlist
+# ----------------------------------------------------------------------------
+def _short_settings(sc):
+    """Every setting of a self-test run, the row's own but for N."""
+    row = sc.row
+    return dict(seed=row.seed, n=SHORT_PATTERNS, l=row.l, d=row.d, i=row.i, s=row.s, p=row.p,
+                mask=0)
+
+
+def _need_prod(sc):
+    if sc.config != 0:
+        raise ScenarioError('written for the production row, not row %s' % sc.row.name)
+
+
+def selftest_prod(sc):
+    _need_prod(sc)
+    sc.reset()
+    passing_run(sc, **_short_settings(sc))
+    sc.read(bk.R_GOLDEN)
+    sc.finish()
+
+
+def selftest_prod_fail(sc):
+    """GOLDEN one bit away from the model's signature, so the run must end
+    with FAIL and the MISR must still read the model's signature."""
+    _need_prod(sc)
+    settings = _short_settings(sc)
+    sc.reset()
+    good = good_signature(sc, **settings)
+    wrong = good ^ 1
+    sc.write_settings(golden=wrong, **settings)
+    st = sc.settings()
+    a = sc.start()
+    done = sc.wait_done()
+    if done != a + bk.run_length(st.n, st.l, st.d, st.s, st.p):
+        raise ScenarioError('run length differs from the formula')
+    if sc.last_run().signature != (good, 0):
+        raise ScenarioError('run signature differs from the separate model run')
+    sc.status(busy=0, done=1, pass_=0, fail=1, aborted=0, refused=0, mode=0, cause=0)
+    sc.read(bk.R_MISR, want=good)
+    sc.read(bk.R_GOLDEN, want=wrong)
+    sc.read(bk.R_PATTERN, want=st.n + 1)
     sc.finish()
 
 

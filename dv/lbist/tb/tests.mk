@@ -17,6 +17,14 @@ LBIST_TOP_TESTS                   += good_large
 LBIST_CONFIG_good_large           := 3
 
 # ----------------------------------------------------------------------------
+# Short runs of the production row, also on its netlist
+# ----------------------------------------------------------------------------
+LBIST_TOP_TESTS                   += selftest_prod
+LBIST_CONFIG_selftest_prod        := 0
+LBIST_TOP_TESTS                   += selftest_prod_fail
+LBIST_CONFIG_selftest_prod_fail   := 0
+
+# ----------------------------------------------------------------------------
 # Settings
 # ----------------------------------------------------------------------------
 LBIST_TOP_TESTS                   += shift_delay
