@@ -286,7 +286,7 @@ gate-psn: psn-present
 GATE_LBIST_RUN      := lbist_prod
 GATE_LBIST_CONFIG    = $(SYNTH_CLUSTER_$(GATE_LBIST_RUN))
 GATE_LBIST_FILELIST := dv/lbist/tb/files_gate.f
-GATE_LBIST_TESTS    := compress_prod
+GATE_LBIST_TESTS    := compress_prod selftest_prod selftest_prod_fail
 GATE_LBIST_DIR       = $(GATE_DIR)/lbist
 GATE_LBIST_X_START  := design outputs at time 0 unknown
 
