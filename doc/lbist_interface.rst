@@ -222,6 +222,15 @@ include file. The script that writes them checks the following, and
   2^(K-1).
 * For every two chains, the ring sequences seen through their phase shifter
   taps are at least LMAX shifts apart (channel separation).
+* Within any four consecutive shifts of a load, no chain input cell is
+  constant, no two are equal and no three add to 0, as linear functions
+  over GF(2). In self-test mode the functions are taken over the ring state.
+  In compression mode they are taken over the load's channel bits, from the
+  zero state through the row's reset I initialization words, for every
+  window up to the first one whose preceding state has full rank. Every
+  later window has the same functions over that state and its own words.
+  A test cube with up to three care bits in such a window therefore always
+  encodes at the reset I.
 * For every two chains c and c' and every distance d from 0 to LMAX, the
   MISR stepped d times from c's input vector differs from c''s input vector,
   so errors in two chains up to LMAX shifts apart never cancel.

@@ -222,6 +222,10 @@ Test                    Row         Content
 ======================  ==========  =========================================
 good_<row>              each        good core passes with the run length of
                                     the formula (N = 2 on LARGE)
+selftest_prod           PROD        N = 3 with every setting written,
+                                    PASS and the model's MISR
+selftest_prod_fail      PROD        as selftest_prod with GOLDEN one bit
+                                    off, FAIL and the model's MISR
 shift_delay             SMALL       D = 1, 2 and 16
 capture_setup           SMALL       S = 1 and 15
 capture_pulses          SMALL       P = 1 to 4
@@ -267,6 +271,18 @@ golden_<row>            each        power-on run passes with the row's
 ======================  ==========  =========================================
 
 The two four-state tests run in the simulator only.
+
+Netlist runs
+============
+
+``make gate-lbist`` synthesizes the production row and runs compress_prod,
+selftest_prod and selftest_prod_fail on its netlist, with the kit's cell
+models and without timing. Every cell starts unknown. The clock controller
+stays in RTL, and the bound checkers are left out because they name RTL
+units. The model writes the case files as for the RTL runs, so every pin in
+every cycle and every read is compared. A run also fails if the design's
+outputs were known at time 0, because only a start from unknown values shows
+that the reset sets every output.
 
 Cover points
 ============
