@@ -35,7 +35,7 @@ def por_test(sc):
 
 
 def por_slow(sc):
-    sc.setup_engine(1, div=8, phase=3, esync=2, lat=1, run=12)
+    sc.setup_engine(1, div=8, phase=3, esync=1, lat=0, run=12)
     sc.setup_engine(0, run=40)
     sched = sc.power_on()
     if not sched.passed:

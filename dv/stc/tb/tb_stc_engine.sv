@@ -38,6 +38,7 @@ module tb_stc_engine #(
   int         phase = 0;
   int         esync = 0;
   int         programs = 0;
+  int         prog_number  [MAX_PROGRAMS];
   int         prog_kind    [MAX_PROGRAMS+2];
   int         prog_lat     [MAX_PROGRAMS+2];
   int         prog_run     [MAX_PROGRAMS+2];
@@ -53,8 +54,8 @@ module tb_stc_engine #(
     return -1;
   endfunction
 
-  // The default program sits in the last slot and serves every start after
-  // the queued programs.
+  // A queued program serves the start rise of its number, counted from time
+  // 0; the default program in the last slot serves every other rise.
   task automatic load(string dir);
     int fd;
     int line_no;
@@ -88,11 +89,12 @@ module tb_stc_engine #(
         prog_width[MAX_PROGRAMS] = h;
         loaded = 1'b1;
       end else if (command == "prog") begin
-        if ($sscanf(line, "%s %d %s %d %d %d %d %d", command, index, kind, a, b, c, d, e) != 8
-            || kind_code(kind) < 0)
+        if ($sscanf(line, "%s %d %d %s %d %d %d %d %d", command, index, h, kind, a, b, c, d, e)
+            != 9 || kind_code(kind) < 0 || h < 0)
           $fatal(1, "tb_stc_engine %0d: engines.txt line %0d unparsed", INDEX, line_no);
         if (programs >= MAX_PROGRAMS)
           $fatal(1, "tb_stc_engine %0d: more than %0d programs", INDEX, MAX_PROGRAMS);
+        prog_number[programs] = h;
         prog_kind[programs] = kind_code(kind);
         prog_lat[programs] = a;
         prog_run[programs] = b;
@@ -159,7 +161,8 @@ module tb_stc_engine #(
             current <= MAX_PROGRAMS + 1;
             state   <= RUN;
           end else if (rise) begin
-            slot = taken < programs ? taken : MAX_PROGRAMS;
+            slot = MAX_PROGRAMS;
+            for (int p = 0; p < programs; p++) if (prog_number[p] == taken) slot = p;
             current <= slot;
             taken <= taken + 1;
             if (prog_kind[slot] == ACCEPT) begin

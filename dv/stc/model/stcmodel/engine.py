@@ -6,7 +6,9 @@ from dataclasses import dataclass, field
 # ----------------------------------------------------------------------------
 # Engine programs
 # ----------------------------------------------------------------------------
-# One program is taken at every start rise that finds the engine idle.
+# One program is taken at every start rise that finds the engine idle. A
+# queued program names the number of that rise since time 0, and every other
+# rise takes the engine's default program.
 # Counts are in edges of the engine's own clock: lat from the edge that sees
 # the rise to the done fall, run from the done fall to the done rise, width
 # of the low pulse of a refusal. With late set, pass shows the opposite value
@@ -64,7 +66,8 @@ class Engine:
     def __init__(self, index, setup=None):
         self.index = index
         self.setup = setup or EngineSetup()
-        self.programs = []
+        self.programs = {}
+        self.next_slot = 0
         self.taken = 0
         self.own_toggle = 0
         self.own_run = 0
@@ -84,8 +87,12 @@ class Engine:
         self.in_own = 0
 
     def add(self, program):
+        """Queue a program for the next start rise that has none yet."""
         program.check()
-        self.programs.append(program)
+        number = max(self.taken, self.next_slot)
+        self.programs[number] = program
+        self.next_slot = number + 1
+        return number
 
     def own(self, run, pass_):
         """A run that the test starts itself, taken at the engine's next
@@ -98,10 +105,7 @@ class Engine:
         return self.done, self.pass_
 
     def _next_program(self):
-        if self.taken < len(self.programs):
-            program = self.programs[self.taken]
-        else:
-            program = self.setup.default
+        program = self.programs.get(self.taken, self.setup.default)
         self.taken += 1
         return program
 

@@ -410,8 +410,9 @@ class Scenario:
                 setup = engine.setup
                 handle.write('setup %d %d %d %d %s\n' % (engine.index, setup.div, setup.phase,
                                                         setup.esync, setup.default.line(0)[2:]))
-                for program in engine.programs:
-                    handle.write('prog %s\n' % program.line(engine.index))
+                for number in sorted(engine.programs):
+                    handle.write('prog %d %s\n' % (engine.index,
+                                                    engine.programs[number].line(number)))
         with open(os.path.join(out_dir, 'expect.txt'), 'w') as handle:
             for cycle, pins in self.expect:
                 if cycle > self.end_cycle:
