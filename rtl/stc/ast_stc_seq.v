@@ -442,7 +442,6 @@ module ast_stc_seq (
     // schedule end
     if (abort_now || walk_end || window_missed) begin
       phase_d      = PHASE_IDLE;
-      go_d         = 1'b0;
       abort_pend_d = 1'b0;
       granted_d    = 1'b0;
       busy_d       = 1'b0;
