@@ -19,7 +19,7 @@ SYNTH_DIR       = $(BUILD)/synth
 # ----------------------------------------------------------------------------
 # cluster1 is the production FFT cluster. full reads the tables of
 # syn/include, eight ports of 65,536 x 72 at latency 3.
-SYNTH_RUNS             := cluster1 full psn lbist_prod lbist_large
+SYNTH_RUNS             := cluster1 full psn lbist_prod lbist_large stc_prod stc_wide
 SYNTH_CLUSTER_cluster1 := 1
 SYNTH_INCLUDE_cluster1 :=
 SYNTH_CLUSTER_full     := 4
@@ -42,6 +42,15 @@ $(foreach run,lbist_prod lbist_large,$(eval SYNTH_INCLUDE_$(run) :=) \
   $(eval SYNTH_PARAM_$(run) := CONFIG) $(eval SYNTH_SDC_$(run) := syn/ast_lbist.sdc) \
   $(eval SYNTH_BYPASS_$(run) := 0))
 
+# stc_prod is the self-test controller's production row and stc_wide its
+# sixteen-engine row.
+SYNTH_CLUSTER_stc_prod := 0
+SYNTH_CLUSTER_stc_wide := 2
+$(foreach run,stc_prod stc_wide,$(eval SYNTH_INCLUDE_$(run) :=) \
+  $(eval SYNTH_TOP_$(run) := ast_stc) $(eval SYNTH_LIST_$(run) := rtl/stc/ast_stc.f) \
+  $(eval SYNTH_PARAM_$(run) := CONFIG) $(eval SYNTH_SDC_$(run) := syn/ast_stc.sdc) \
+  $(eval SYNTH_BYPASS_$(run) := 0))
+
 # defaults of the memory BIST's runs
 synth_top    = $(or $(SYNTH_TOP_$(1)),$(RTL_TOP))
 synth_list   = $(or $(SYNTH_LIST_$(1)),$(RTL_LIST))
@@ -49,7 +58,7 @@ synth_param  = $(or $(SYNTH_PARAM_$(1)),CLUSTER)
 synth_sdc    = $(or $(SYNTH_SDC_$(1)),$(SYNTH_SDC))
 synth_bypass = $(or $(SYNTH_BYPASS_$(1)),1)
 
-.PHONY: synth synth-clean synth-lbist $(SYNTH_RUNS:%=synth-%)
+.PHONY: synth synth-clean synth-lbist synth-stc $(SYNTH_RUNS:%=synth-%)
 
 # ----------------------------------------------------------------------------
 # One run
@@ -121,6 +130,14 @@ synth:
 synth-lbist:
 	@status=0; \
 	for run in lbist_prod lbist_large; do \
+	  $(MAKE) --no-print-directory synth-$$run || status=1; \
+	done; \
+	exit $$status
+
+# both rows of the self-test controller
+synth-stc:
+	@status=0; \
+	for run in stc_prod stc_wide; do \
 	  $(MAKE) --no-print-directory synth-$$run || status=1; \
 	done; \
 	exit $$status
