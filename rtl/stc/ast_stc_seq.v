@@ -389,9 +389,9 @@ module ast_stc_seq (
     // schedule in progress
     case (phase_q)
       PHASE_HOLD: begin
-        if (abort_hit) begin
-          no_grant_d = 1'b1;
-        end else if (grant) begin
+        // NO_GRANT is left clear when an ABORT ends the wait, because the
+        // window did not expire.
+        if (grant) begin
           phase_d   = PHASE_GAP;
           gap_d     = GAP_FIRST;
           granted_d = 1'b1;
