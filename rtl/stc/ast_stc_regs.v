@@ -103,10 +103,9 @@ module ast_stc_regs (
   // Timeout thresholds
   // ==========================================================================
   // TIMEOUT x 2^SHIFT >= ACCEPT + G holds exactly when TIMEOUT is at least
-  // ceil((ACCEPT + G) / 2^SHIFT). The table holds that bound for every SHIFT
-  // code, codes above 20 taking the bound of 20, so a valid bit needs one
-  // constant mux and a 12-bit compare. Bounds are kept in 32-bit slots and
-  // read through their low TIMEOUT bits, which always hold them.
+  // ceil((ACCEPT + G) / 2^SHIFT), a constant for each SHIFT code (codes above
+  // 20 take the bound of 20). Each bound has a 32-bit slot whose low TIMEOUT
+  // bits are read.
   localparam integer MIN_TIMEOUT = ACCEPT + G;
   localparam integer SHIFT_CODES = 1 << SHIFT_W;
   localparam integer BOUND_W = 32;
