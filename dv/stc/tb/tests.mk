@@ -69,3 +69,55 @@ STC_TOP_TESTS                            += sr5_shared_engine
 STC_CONFIG_sr5_shared_engine             := 3
 STC_TOP_TESTS                            += sr5_slow_engine
 STC_CONFIG_sr5_slow_engine               := 4
+
+# ----------------------------------------------------------------------------
+# ABORT
+# ----------------------------------------------------------------------------
+STC_TOP_TESTS                            += abort_hold_wait
+STC_CONFIG_abort_hold_wait               := 3
+STC_TOP_TESTS                            += abort_before_first_step
+STC_CONFIG_abort_before_first_step       := 3
+STC_TOP_TESTS                            += abort_start_edge
+STC_CONFIG_abort_start_edge              := 3
+STC_TOP_TESTS                            += abort_between_steps
+STC_CONFIG_abort_between_steps           := 3
+STC_TOP_TESTS                            += abort_end_edge
+STC_CONFIG_abort_end_edge                := 3
+STC_TOP_TESTS                            += abort_running
+STC_CONFIG_abort_running                 := 3
+STC_TOP_TESTS                            += abort_power_on
+STC_CONFIG_abort_power_on                := 3
+STC_TOP_TESTS                            += abort_collide
+STC_CONFIG_abort_collide                 := 3
+
+# ----------------------------------------------------------------------------
+# Field requests, hold handshake and period timer
+# ----------------------------------------------------------------------------
+STC_TOP_TESTS                            += start_keyed
+STC_CONFIG_start_keyed                   := 3
+STC_TOP_TESTS                            += start_before_release
+STC_CONFIG_start_before_release          := 3
+STC_TOP_TESTS                            += start_while_busy
+STC_CONFIG_start_while_busy              := 3
+STC_TOP_TESTS                            += refusal_causes
+STC_CONFIG_refusal_causes                := 3
+STC_TOP_TESTS                            += hold_not_granted
+STC_CONFIG_hold_not_granted              := 3
+STC_TOP_TESTS                            += hold_stale_ack
+STC_CONFIG_hold_stale_ack                := 3
+STC_TOP_TESTS                            += hold_ack_drop
+STC_CONFIG_hold_ack_drop                 := 3
+STC_TOP_TESTS                            += timer_period_one
+STC_CONFIG_timer_period_one              := 3
+STC_TOP_TESTS                            += timer_period_large
+STC_CONFIG_timer_period_large            := 3
+STC_TOP_TESTS                            += timer_while_busy
+STC_CONFIG_timer_while_busy              := 3
+STC_TOP_TESTS                            += timer_meets_write
+STC_CONFIG_timer_meets_write             := 3
+STC_TOP_TESTS                            += start_meets_timer
+STC_CONFIG_start_meets_timer             := 3
+STC_TOP_TESTS                            += clear_meets_fault
+STC_CONFIG_clear_meets_fault             := 3
+STC_TOP_TESTS                            += irq_enables
+STC_CONFIG_irq_enables                   := 3

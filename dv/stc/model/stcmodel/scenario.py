@@ -1,6 +1,7 @@
 # ============================================================================
 # scenario.py : stimulus builder and case writer for the top-level testbench
 # ============================================================================
+import copy
 import os
 
 from . import block as bk
@@ -151,6 +152,17 @@ class Scenario:
                 return self.now
             self.tick()
         raise ScenarioError('%s not met in %d cycles' % (what, limit))
+
+    def peek(self, condition, limit=400000, what='condition'):
+        """Run a copy of the scenario until condition(copy) holds, and return
+        the copy's self.now. The scenario itself does not move, so an access
+        can then be placed at an edge found ahead."""
+        probe = copy.deepcopy(self)
+        for _ in range(limit):
+            if condition(probe):
+                return probe.now
+            probe.tick()
+        raise ScenarioError('%s not met in %d cycles of the probe' % (what, limit))
 
     def wait_end(self, limit=400000):
         """Drive cycles until the current schedule has ended; returns it."""
