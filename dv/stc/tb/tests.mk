@@ -121,3 +121,33 @@ STC_TOP_TESTS                            += clear_meets_fault
 STC_CONFIG_clear_meets_fault             := 3
 STC_TOP_TESTS                            += irq_enables
 STC_CONFIG_irq_enables                   := 3
+
+# ----------------------------------------------------------------------------
+# Register access and LOCK
+# ----------------------------------------------------------------------------
+STC_TOP_TESTS                            += access_map
+STC_CONFIG_access_map                    := 3
+STC_TOP_TESTS                            += shift_limit
+STC_CONFIG_shift_limit                   := 3
+STC_TOP_TESTS                            += lock_writes
+STC_CONFIG_lock_writes                   := 3
+STC_TOP_TESTS                            += reads_during_schedule
+STC_CONFIG_reads_during_schedule         := 3
+
+# ----------------------------------------------------------------------------
+# Reset and por_go
+# ----------------------------------------------------------------------------
+STC_TOP_TESTS                            += reset_phases
+STC_CONFIG_reset_phases                  := 3
+STC_TOP_TESTS                            += reset_engine_running
+STC_CONFIG_reset_engine_running          := 3
+STC_TOP_TESTS                            += por_go_timing
+STC_CONFIG_por_go_timing                 := 3
+
+# ----------------------------------------------------------------------------
+# Wide and production rows
+# ----------------------------------------------------------------------------
+STC_TOP_TESTS                            += wide_outcomes
+STC_CONFIG_wide_outcomes                 := 2
+STC_TOP_TESTS                            += prod_field
+STC_CONFIG_prod_field                    := 0

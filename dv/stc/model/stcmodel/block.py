@@ -159,6 +159,7 @@ class Schedule:
     missed: int = 0
     hold_rise: int = None
     passed: int = 0
+    dropped: int = 0
 
 
 # ----------------------------------------------------------------------------
@@ -317,6 +318,8 @@ class Block:
             port.reset()
 
     def _async_reset(self):
+        if self.sched is not None and self.sched.z is None:
+            self.sched.dropped = 1
         self._reset_registers()
         self.rs_meta = 0
         self.rs_sync = 0
@@ -725,7 +728,8 @@ class Block:
                 self.timer_next = None
             self.field_first = data & 0xF
             self.field_last = (data >> 4) & 0xF
-            self.shift = (data >> 16) & 0x1F
+            # stored at most 20, as the access unit's SHIFT output is
+            self.shift = min((data >> 16) & 0x1F, tables.MAX_SHIFT)
             self.periodic = periodic
             self.end_ie = (data >> 28) & 1
             self.missed_ie = (data >> 29) & 1

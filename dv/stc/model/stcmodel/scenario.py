@@ -130,8 +130,10 @@ class Scenario:
         if self.auto_ack:
             self._set_ack(ack)
         schedules = self.block.schedules
-        while self.next_check < len(schedules) and schedules[self.next_check].z is not None:
-            self._check_schedule(schedules[self.next_check])
+        while self.next_check < len(schedules) and (schedules[self.next_check].z is not None
+                                                    or schedules[self.next_check].dropped):
+            if not schedules[self.next_check].dropped:
+                self._check_schedule(schedules[self.next_check])
             self.next_check += 1
         return out
 
@@ -165,10 +167,11 @@ class Scenario:
         raise ScenarioError('%s not met in %d cycles of the probe' % (what, limit))
 
     def wait_end(self, limit=400000):
-        """Drive cycles until the current schedule has ended; returns it."""
+        """Drive cycles until the current schedule has ended; returns it.
+        After a reset it first waits for the power-on request."""
+        if self.block.sched is None:
+            self.until(lambda: self.block.sched is not None, 2000, 'a request')
         sched = self.block.sched
-        if sched is None:
-            raise ScenarioError('no schedule')
         self.until(lambda: sched.z is not None, limit, 'schedule end')
         return sched
 
