@@ -46,9 +46,9 @@ def access_map(sc):
 
 
 def shift_limit(sc):
-    """SHIFT written above 20 is kept and read back as 20: a step of TIMEOUT
-    1 is then long enough, and its watchdog counts 2^20 cycles a unit (the
-    engine ends long before)."""
+    """SHIFT written above 20 reads back as written and acts as 20: a step
+    of TIMEOUT 1 is then long enough, and its watchdog counts 2^20 cycles a
+    unit (the engine ends long before)."""
     boot(sc)
     sc.write_step(5, 0x1, 1)
     sc.write_sched(first=5, last=5, shift=31)

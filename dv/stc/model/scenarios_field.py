@@ -379,3 +379,38 @@ def irq_enables(sc):
     sc.write_sched(missed_ie=1)
     sc.clear()
     sc.finish()
+
+
+# ----------------------------------------------------------------------------
+# Rows with their own reset settings
+# ----------------------------------------------------------------------------
+def timer_from_reset(sc):
+    """TIMER row: PERIODIC resets to 1, so requests fall at r + 1 + 300 n
+    from the reset release; a request before sys_release is missed."""
+    for j in range(sc.ne):
+        sc.setup_engine(j, run=30 + 3 * j)
+    sc.reset(por=0)
+    r = sc.r
+    sc.run_to(r + 290)
+    sc.set_por(1)
+    sc.until(lambda: len(sc.block.schedules) >= 2, 1200, 'a timer request')
+    requests = [s.request for s in sc.block.schedules]
+    _want(requests[1] == r + 1 + 600, 'timer request at %d, r = %d' % (requests[1], r))
+    sc.wait_end()
+    sc.read(bk.R_COUNTS, want=1 | 1 << 16)
+    sc.status(missed=1, fault_noncrit=0)
+    sc.finish()
+
+
+def minimal_field(sc):
+    """MINIMAL row: one engine, field schedules passing, failing and timing
+    out on the row's own steps."""
+    boot(sc)
+    field(sc)
+    sc.program(0, pass_=0)
+    field(sc)
+    sc.program(0, run=200)
+    field(sc)
+    sc.read_results()
+    sc.status(fault_noncrit=1, fault_crit=0)
+    sc.finish()

@@ -151,3 +151,11 @@ STC_TOP_TESTS                            += wide_outcomes
 STC_CONFIG_wide_outcomes                 := 2
 STC_TOP_TESTS                            += prod_field
 STC_CONFIG_prod_field                    := 0
+
+# ----------------------------------------------------------------------------
+# Rows with their own reset settings
+# ----------------------------------------------------------------------------
+STC_TOP_TESTS                            += timer_from_reset
+STC_CONFIG_timer_from_reset              := 5
+STC_TOP_TESTS                            += minimal_field
+STC_CONFIG_minimal_field                 := 1

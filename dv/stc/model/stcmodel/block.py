@@ -728,8 +728,7 @@ class Block:
                 self.timer_next = None
             self.field_first = data & 0xF
             self.field_last = (data >> 4) & 0xF
-            # stored at most 20, as the access unit's SHIFT output is
-            self.shift = min((data >> 16) & 0x1F, tables.MAX_SHIFT)
+            self.shift = (data >> 16) & 0x1F
             self.periodic = periodic
             self.end_ie = (data >> 28) & 1
             self.missed_ie = (data >> 29) & 1
