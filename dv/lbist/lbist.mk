@@ -92,11 +92,13 @@ lbist-elab: lbist-present
 # Test list
 # ----------------------------------------------------------------------------
 # Each top-level test sets LBIST_CONFIG_<name>. A test in LBIST_SIM_ONLY
-# needs four-state values and has no Verilator run.
+# needs four-state values and has no Verilator run. A test can run a scenario
+# of another name, LBIST_SCENARIO_<name>, from the seed LBIST_SEED_<name>.
 LBIST_TOP_TESTS :=
 LBIST_SIM_ONLY  :=
 -include dv/lbist/tb/tests.mk
 -include dv/lbist/tb/tests_cover.mk
+-include dv/lbist/tb/tests_random.mk
 -include dv/lbist/model/model.mk
 
 LBIST_VERILATOR_RUNS ?= 1
@@ -112,7 +114,8 @@ ifeq ($(strip $(LBIST_TOP_TESTS)),)
 LBIST_TESTS += lbist.top.none
 endif
 
-LBIST_GEN     = $(PYTHON) dv/lbist/model/gen_case.py --test $(1) --config $(LBIST_CONFIG_$(1)) --out $(2)
+LBIST_GEN     = $(PYTHON) dv/lbist/model/gen_case.py --test $(or $(LBIST_SCENARIO_$(1)),$(1)) \
+                --config $(LBIST_CONFIG_$(1)) $(if $(LBIST_SEED_$(1)),--seed $(LBIST_SEED_$(1))) --out $(2)
 LBIST_TB_MISS = $(if $(wildcard dv/lbist/tb/files.f),,dv/lbist/tb/files.f is missing )$(if $(LBIST_CONFIG_$(1)),,LBIST_CONFIG_$(1) is not set)
 
 # ----------------------------------------------------------------------------

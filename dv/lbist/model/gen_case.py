@@ -15,7 +15,8 @@ from lbistmodel import tables  # noqa: E402
 from lbistmodel.scenario import Scenario  # noqa: E402
 
 SCENARIO_MODULES = ('scenarios_selftest', 'scenarios_faults', 'scenarios_access',
-                    'scenarios_control', 'scenarios_compress', 'scenarios_cover')
+                    'scenarios_control', 'scenarios_compress', 'scenarios_cover',
+                    'scenarios_random')
 
 
 def find(name):

@@ -45,6 +45,9 @@ class Scenario:
         self.slots = {}
         self.notes = []
         self.xmode_value = 'rand'
+        # called at the start of every cycle, before the model moves, so a
+        # scenario can drive inputs that follow the run (channel words)
+        self.before_tick = None
 
     # ------------------------------------------------------------------
     # Set-up
@@ -67,6 +70,8 @@ class Scenario:
     def tick(self, apb=None):
         """Drive one cycle and return the model's outputs in it."""
         self._ensure_block()
+        if self.before_tick is not None:
+            self.before_tick()
         if self.now == 1 and self.inputs.rst_n:
             raise ScenarioError('cycle 1 must drive rst_n low')
         self.inputs.apb = apb
