@@ -194,14 +194,13 @@ Situation                               Model
 ======================================  =====================================
 Address with paddr[1:0] not 0           outside the map
 ABORT accepted in the final exit        ABORTED set, PASS and FAIL low at
-                                        the done edge
+                                        the done edge (random_<row>)
 PATTERN after an ABORT that takes       no further increment (abort_capture,
-effect                                  abort_load)
-ABORT whose access edge is a + 1        not modelled, never tested
+effect                                  abort_load, random_<row>)
 Write at an accepted por_start rise     COLLISION, whatever the address
 with another error
 OVERRUN                                 set at the decision edge of the
-                                        dropped word
+                                        dropped word (random_<row>)
 Signature with unknown bits (random-X   a mismatch with GOLDEN when at least
 run)                                    24 bits are unknown, otherwise the
                                         case is not generated
@@ -271,6 +270,123 @@ golden_<row>            each        power-on run passes with the row's
 ======================  ==========  =========================================
 
 The two four-state tests run in the simulator only.
+
+Random regression
+=================
+
+The tests of ``dv/lbist/tb/tests_random.mk`` run the scenario
+``random_regression`` of ``dv/lbist/model/scenarios_random.py`` from a fixed
+seed. The list gives the scenario as ``LBIST_SCENARIO_<test>`` and the seed
+as ``LBIST_SEED_<test>``, which reaches the case generator as ``--seed``. A
+test is a series of runs on one row in both modes, and the model writes its
+case as for a directed test, so every pin is compared in every cycle and
+every read is checked.
+
+The tests and their seeds are these.
+
+================  ========  =====
+Test              Row       Seed
+================  ========  =====
+random_prod_1     PROD      1
+random_prod_2     PROD      2
+random_small_1    SMALL     1
+random_small_2    SMALL     2
+random_oneflop_1  ONEFLOP   1
+random_e8_1       E8        1
+random_large_1    LARGE     1
+================  ========  =====
+
+Settings
+--------
+
+Each run draws its settings from the following ranges. A run that the
+run-length formula puts above the row's budget (4,000 cycles, 9,000 on PROD
+and 12,000 on LARGE) has D halved and then N lowered until it fits or both
+reach 1.
+
+==========  ==================================================================
+Setting     Draw
+==========  ==================================================================
+N           1 to 8, 1 to 3 on PROD, 1 to 4 on LARGE
+L           LCHAIN, LMAX or uniform between them
+D           1 to 16, with 1, 2, 3 and 16 drawn more often
+I           0 to 15
+S           1 to 15, with 1 to 4 drawn more often
+P           1 to 4
+SEED        any non-zero value, and 0 in one compression run in five
+GOLDEN      the model's signature in seven of ten self-test runs planned to
+            complete, otherwise random
+CHAIN_MASK  no chain, every chain, or each chain with probability 0.1 or 0.5,
+            with random bits above CH
+==========  ==================================================================
+
+The registers are written in random order, each that changes and others at
+random, with random bits outside the fields in three writes of ten. A
+refused run takes legal settings and then puts one or two fields out of
+range, for any cause from 1 to 7 that the row and the mode allow.
+
+Events
+------
+
+Each run is followed by random accesses, at a rate drawn per run, and is
+ended as drawn. The events are these.
+
+=====================  =======================================================
+Event                  Draw
+=====================  =======================================================
+START                  CTRL with START and MODE, sometimes with CLEAR or with
+                       an ABORT bit that the start ignores
+Run end                completion, ABORT or ``rst_n``, in the entry, at shift j
+                       of load k, in the capture sequence of load k, in the
+                       exit, at the done edge or up to 3 cycles after it
+ABORT                  a CTRL write with ABORT, sometimes with CLEAR, or with
+                       START while BUSY, so the START is ignored and the ABORT
+                       acts
+``rst_n``              low for 1 to 4 cycles, then an access at r + 2 (a read,
+                       a settings write or an access that gets ``pslverr``)
+``por_start``          a rise while idle, alone, with a write at a (COLLISION),
+                       with a read at a or with an ABORT at a + 1; a rise while
+                       BUSY (START_IGNORED); high through one reset release in
+                       five
+Accesses in a run      reads of every register and of unmapped addresses,
+                       settings writes (WRITE_LOCKED), START (START_IGNORED),
+                       CLEAR, writes to read-only and unmapped addresses and
+                       writes with a partial strobe
+Accesses between runs  reads, accesses that get ``pslverr``, and CLEAR, ABORT
+                       and empty CTRL writes
+Channel words          in a compression window, words with gaps in none, one
+                       or four cycles of ten, and bursts of 3 to 20 idle
+                       cycles; stray words outside the windows, which set
+                       OVERRUN; words in self-test runs and between runs,
+                       which are ignored
+``func_clk_en``        high in none, one or five cycles of ten, and ignored
+                       in test mode
+=====================  =======================================================
+
+The power-on run of PROD is over a million cycles long, so on PROD a run
+started by ``por_start`` is always ended by ABORT or ``rst_n`` in its entry,
+its first load or its first capture sequence, and no reset release there has
+``por_start`` high. Words are sent only where the model's run would take
+them or as deliberate strays, and a write never meets an accepted
+``por_start`` rise unless it is the planned COLLISION write, so no test
+depends on the reading for such a write with another error.
+
+Plan and checks
+---------------
+
+A test plans each of six kinds at least once: a completed self-test run, a
+completed compression run, an ABORT, an ``rst_n``, a refused START and a
+``por_start`` rise. It adds 30 kinds drawn at random, 4 on PROD and 6 on
+LARGE, and shuffles the plan. A planned ABORT falls in the entry, a load, a
+capture sequence or the exit, and a planned ``rst_n`` falls there or between
+runs. The case is not generated when a kind did not take place, for example
+an ABORT that did not act.
+
+The scenario also checks the model against the run tables. A self-test run
+that was not aborted must end at the edge given by the run-length formula,
+with PASS exactly when GOLDEN equals its signature. A compression run must
+leave the MISR at its cleared value, and give N L compactor words when it
+was not aborted. An aborted run must end S + 1 edges after its exit edge.
 
 Netlist runs
 ============
