@@ -76,6 +76,35 @@ def read_layout_report(path):
     return figures
 
 
+def read_exception_report(path):
+    figures = {"exceptions": [], "exception_count": None, "registers": None, "async_pins": None}
+    sections = []
+    for number, line in enumerate(read_text(path).splitlines(), start=1):
+        words = line.split()
+        if not words:
+            continue
+        if words[0] == "section" and len(words) == 2:
+            sections.append(words[1])
+        elif words[0] == "exception" and len(words) > 1:
+            figures["exceptions"].append(line.split(None, 1)[1])
+        elif words[0] == "exceptions" and len(words) == 2 and words[1].isdigit():
+            figures["exception_count"] = int(words[1])
+        elif words[0] in ("registers", "async_pins") and len(words) == 2 and words[1].isdigit():
+            figures[words[0]] = int(words[1])
+        else:
+            raise CheckError(f"{path}:{number}: unreadable line")
+    missing = [name for name in ("exceptions", "resets", "end") if name not in sections]
+    if missing:
+        raise CheckError(f"{path} lacks the sections {', '.join(missing)}")
+    for key in ("exception_count", "registers", "async_pins"):
+        if figures[key] is None:
+            raise CheckError(f"{path} lacks the figure {key}")
+    if figures["exception_count"] != len(figures["exceptions"]):
+        raise CheckError(f"{path} lists {len(figures['exceptions'])} exceptions "
+                         f"but counts {figures['exception_count']}")
+    return figures
+
+
 def read_drc_count(reports, logs):
     drc_report = read_text(reports / "5_route_drc.rpt")
     listed = sum(1 for line in drc_report.splitlines() if line.startswith("violation type"))
@@ -155,6 +184,24 @@ def check(arguments):
                     faults.append(f"no {kind} endpoint of {clock} at the {corner} corner")
                 elif worst < 0:
                     faults.append(f"{kind} of {clock} at the {corner} corner misses by {-worst:.3f} ns")
+
+    # A block that names this report keeps no exception in its final timing,
+    # and every clear pin is timed for recovery and removal at both corners.
+    if arguments.exceptions:
+        extra = read_exception_report(reports / arguments.exceptions)
+        print(f"exceptions       {extra['exception_count']}")
+        for text in extra["exceptions"]:
+            faults.append(f"exception left in the final timing: {text}")
+        pins = extra["async_pins"]
+        print(f"clear pins       {pins} on {extra['registers']} registers")
+        if pins == 0:
+            faults.append("no asynchronous clear pin found")
+        for corner in CORNERS:
+            for kind in ("recovery", "removal"):
+                timed = sum(layout["timing"].get((corner, clock, kind), (0, 0.0, 0.0))[0]
+                            for clock in clocks)
+                if timed != pins:
+                    faults.append(f"{kind} at the {corner} corner timed at {timed} of {pins} clear pins")
     return faults
 
 
@@ -166,6 +213,8 @@ def main():
     parser.add_argument("--time", help="file holding the flow run time")
     parser.add_argument("--clocks", nargs="+", default=list(CLOCKS),
                         help="clocks of the block (default: clk tck)")
+    parser.add_argument("--exceptions",
+                        help="report of exceptions and clear pins, in the report folder")
     arguments = parser.parse_args()
     try:
         faults = check(arguments)
