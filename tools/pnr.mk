@@ -52,6 +52,19 @@ PNR_CLOCKS_lbist    := clk
 PNR_PRESENT_lbist   := lbist-present
 PNR_PORTS_lbist     := 6_port_delays.rpt
 
+# The self-test controller lays out its production row whole, as
+# synth-stc_prod synthesizes it. Its final script also lists the exceptions
+# and clear pins that the check reads (PNR_EXTRA_stc).
+PNR_RUN_stc         := stc_prod
+PNR_VALUE_stc        = $(SYNTH_CLUSTER_stc_prod)
+PNR_INCLUDES_stc    :=
+PNR_CONFIG_stc      := syn/layout_stc/config.mk
+PNR_FOLDER_stc      := pnr_stc
+PNR_CLOCKS_stc      := clk
+PNR_PRESENT_stc     := stc-present
+PNR_PORTS_stc       := 6_port_delays.rpt
+PNR_EXTRA_stc       := --exceptions 6_stc_checks.rpt
+
 PNR_RUN         = $(or $(PNR_RUN_$(PNR_BLOCK)),$(PNR_BLOCK))
 PNR_TOP         = $(call synth_top,$(PNR_RUN))
 PNR_LIST        = $(call synth_list,$(PNR_RUN))
@@ -63,6 +76,7 @@ PNR_INCLUDES    = $(PNR_INCLUDES_$(PNR_BLOCK))
 PNR_CONFIG      = $(PNR_CONFIG_$(PNR_BLOCK))
 PNR_CLOCKS      = $(PNR_CLOCKS_$(PNR_BLOCK))
 PNR_PORTS       = $(PNR_PORTS_$(PNR_BLOCK))
+PNR_EXTRA       = $(PNR_EXTRA_$(PNR_BLOCK))
 
 # ----------------------------------------------------------------------------
 # Folders and netlists
@@ -83,7 +97,8 @@ PNR_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f $(PNR_FLOW_HOME)/Make
 
 .PHONY: pnr pnr-synth pnr-flow pnr-check pnr-clean \
         pnr-psn pnr-psn-synth pnr-psn-flow pnr-psn-check pnr-psn-clean \
-        pnr-lbist pnr-lbist-synth pnr-lbist-flow pnr-lbist-check pnr-lbist-clean
+        pnr-lbist pnr-lbist-synth pnr-lbist-flow pnr-lbist-check pnr-lbist-clean \
+        pnr-stc pnr-stc-synth pnr-stc-flow pnr-stc-check pnr-stc-clean
 
 # ----------------------------------------------------------------------------
 # Synthesis of the reduced geometry
@@ -152,7 +167,7 @@ pnr-flow:
 pnr-check:
 	@status=0; \
 	$(PYTHON) scripts/check_layout.py --reports $(PNR_REPORTS) --logs $(PNR_LOGS) \
-	  --synth $(PNR_SYNTH_DIR)/results.rpt --time $(PNR_DIR)/flow_time.txt --clocks $(PNR_CLOCKS) || status=1; \
+	  --synth $(PNR_SYNTH_DIR)/results.rpt --time $(PNR_DIR)/flow_time.txt --clocks $(PNR_CLOCKS) $(PNR_EXTRA) || status=1; \
 	if [ -n "$(PNR_PORTS)" ]; then \
 	  report=$(PNR_REPORTS)/$(PNR_PORTS); \
 	  ports=$$(sed -n 's/^ports \([0-9]*\)$$/\1/p' $$report 2>/dev/null); \
@@ -191,6 +206,12 @@ pnr-psn pnr-psn-synth pnr-psn-flow pnr-psn-check pnr-psn-clean:
 # ----------------------------------------------------------------------------
 pnr-lbist pnr-lbist-synth pnr-lbist-flow pnr-lbist-check pnr-lbist-clean:
 	@$(MAKE) --no-print-directory $(subst pnr-lbist,pnr,$@) PNR_BLOCK=lbist
+
+# ----------------------------------------------------------------------------
+# Self-test controller
+# ----------------------------------------------------------------------------
+pnr-stc pnr-stc-synth pnr-stc-flow pnr-stc-check pnr-stc-clean:
+	@$(MAKE) --no-print-directory $(subst pnr-stc,pnr,$@) PNR_BLOCK=stc
 
 # Included ahead of the main targets, so the next rule read stays the default.
 .DEFAULT_GOAL :=

@@ -13,7 +13,7 @@ EQUIV_DIR       = $(BUILD)/equiv
 # A run synthesizes its geometry again, with the stage folder that guides the
 # checker and the reference written from the same reading of the sources. The
 # netlist is byte for byte that of the synthesis target of the same geometry.
-EQUIV_RUNS             := cluster1 full layout psn-layout lbist-layout
+EQUIV_RUNS             := cluster1 full layout psn-layout lbist-layout stc-layout
 EQUIV_DEFAULT_RUNS     := cluster1 full
 EQUIV_CLUSTER_cluster1 := 1
 EQUIV_INCLUDE_cluster1 :=
@@ -37,6 +37,14 @@ EQUIV_INCLUDE_lbist-layout = $(PNR_INCLUDES_lbist)
 EQUIV_BLOCK_lbist-layout   = $(PNR_RUN_lbist)
 EQUIV_CLOCKS_lbist-layout := clk
 
+# stc-layout is the self-test controller's production row, which pnr-stc lays
+# out whole. It is the synthesis run stc_prod with the stage folder and the
+# reference added.
+EQUIV_CLUSTER_stc-layout = $(PNR_VALUE_stc)
+EQUIV_INCLUDE_stc-layout = $(PNR_INCLUDES_stc)
+EQUIV_BLOCK_stc-layout   = $(PNR_RUN_stc)
+EQUIV_CLOCKS_stc-layout := clk
+
 # block of a run in synth.mk terms, and its clocks
 equiv_block  = $(EQUIV_BLOCK_$(1))
 equiv_top    = $(call synth_top,$(call equiv_block,$(1)))
@@ -46,10 +54,11 @@ equiv_clocks = $(or $(EQUIV_CLOCKS_$(1)),clk tck)
 EQUIV_ROUTED_RUN_mbist := layout
 EQUIV_ROUTED_RUN_psn   := psn-layout
 EQUIV_ROUTED_RUN_lbist := lbist-layout
+EQUIV_ROUTED_RUN_stc   := stc-layout
 
-# Netlist to prove in place of the run's own. equiv-routed, equiv-psn-routed
-# and equiv-lbist-routed prove the routed netlists of the layouts, and any
-# other can be given as
+# Netlist to prove in place of the run's own. equiv-routed, equiv-psn-routed,
+# equiv-lbist-routed and equiv-stc-routed prove the routed netlists of the
+# layouts, and any other can be given as
 #   make equiv-layout EQUIV_NETLIST=<netlist of the reduced geometry>
 EQUIV_NETLIST ?=
 
@@ -58,7 +67,7 @@ EQUIV_NETLIST ?=
 EQUIV_PHYSICAL_CELLS := sg13g2_fill_1 sg13g2_fill_2 sg13g2_fill_4 sg13g2_fill_8 \
                         sg13g2_decap_4 sg13g2_decap_8 sg13g2_antennanp
 
-.PHONY: equiv equiv-routed equiv-psn-routed equiv-lbist-routed $(EQUIV_RUNS:%=equiv-%)
+.PHONY: equiv equiv-routed equiv-psn-routed equiv-lbist-routed equiv-stc-routed $(EQUIV_RUNS:%=equiv-%)
 
 # ----------------------------------------------------------------------------
 # One proof
@@ -162,6 +171,9 @@ equiv-psn-routed:
 
 equiv-lbist-routed:
 	@$(MAKE) --no-print-directory equiv-routed PNR_BLOCK=lbist
+
+equiv-stc-routed:
+	@$(MAKE) --no-print-directory equiv-routed PNR_BLOCK=stc
 
 # ----------------------------------------------------------------------------
 # Gate-level simulation
@@ -334,9 +346,73 @@ gate-lbist: lbist-present
 	done; \
 	exit $$status
 
+# ----------------------------------------------------------------------------
+# Gate-level simulation of the self-test controller
+# ----------------------------------------------------------------------------
+# The production row is synthesized as synth-stc_prod synthesizes it, and each
+# test of GATE_STC_TESTS must be a top-level test of that row. The module line
+# of a copy of the netlist gets the CONFIG parameter, as for the logic BIST.
+# files_gate.f binds a checker that fails on any unknown control output from
+# the first cycle of reset, and a run must also start from unknown outputs.
+GATE_STC_RUN      := stc_prod
+GATE_STC_CONFIG    = $(SYNTH_CLUSTER_$(GATE_STC_RUN))
+GATE_STC_FILELIST := dv/stc/tb/files_gate.f
+GATE_STC_TESTS    := por_prod
+GATE_STC_DIR       = $(GATE_DIR)/stc
+GATE_STC_X_START  := design outputs at time 0 unknown
+GATE_STC_KNOWN    := tb_stc_known: control outputs known in cycles
+
+.PHONY: gate-stc
+
+gate-stc: stc-present
+	@test -n "$(PDK_ROOT)" || { echo "FAIL gate stc: PDK_ROOT is not set"; exit 1; }
+	@test -f $(SYNTH_LIBERTY) || { echo "FAIL gate stc: missing $(SYNTH_LIBERTY)"; exit 1; }
+	@test -f $(GATE_STC_FILELIST) || { echo "FAIL gate stc: missing $(GATE_STC_FILELIST)"; exit 1; }
+	@rm -rf $(GATE_STC_DIR) && mkdir -p $(GATE_STC_DIR)
+	@dir=$(GATE_STC_DIR); top=$(call synth_top,$(GATE_STC_RUN)); \
+	if ! $(SYNTH) $(SYNTH_SCRIPT) top $$top cluster $(GATE_STC_CONFIG) \
+	       filelist $(call synth_list,$(GATE_STC_RUN)) includes "" liberty $(SYNTH_LIBERTY) \
+	       lef $(SYNTH_LEF) sdc $(call synth_sdc,$(GATE_STC_RUN)) threads $(EQUIV_THREADS) out $$dir \
+	       param $(call synth_param,$(GATE_STC_RUN)) bypass 0 > $$dir/synth.log 2>&1; then \
+	  echo "FAIL gate stc: synthesis error ($$dir/synth.log)"; grep -m 20 -E '^(ERROR|Error)' $$dir/synth.log; exit 1; \
+	fi; \
+	sed 's/^module '$$top'(/module '$$top' #(parameter integer CONFIG = $(GATE_STC_CONFIG)) (/' \
+	  $$dir/$$top.v > $$dir/$${top}_netlist.v; \
+	test $$(grep -c '^module ' $$dir/$${top}_netlist.v) -eq 1 && \
+	  grep -q '^module '$$top' #(parameter integer CONFIG = $(GATE_STC_CONFIG)) (' $$dir/$${top}_netlist.v || \
+	  { echo "FAIL gate stc: the netlist is not the single module $$top"; exit 1; }; \
+	sed -n 's/^Note: \[FLOW-040\] \([0-9]* cells\).*/  netlist of row $(GATE_STC_CONFIG): \1/p' $$dir/synth.log; \
+	status=0; \
+	test -n "$(strip $(GATE_STC_TESTS))" || { echo "FAIL gate stc: no test listed"; exit 1; }; \
+	for item in $(foreach test,$(GATE_STC_TESTS),$(test):$(STC_CONFIG_$(test))); do \
+	  name=$${item%%:*}; config=$${item#*:}; log=$$dir/top.$$name.log; case=$$dir/case/$$name; \
+	  if [ "$$config" != "$(GATE_STC_CONFIG)" ]; then \
+	    echo "FAIL gate stc.top.$$name: written for row '$$config', the netlist is row $(GATE_STC_CONFIG)"; status=1; continue; \
+	  fi; \
+	  if ! $(PYTHON) dv/stc/model/gen_case.py --test $$name --config $$config --out $$case > $$log 2>&1; then \
+	    echo "FAIL gate stc.top.$$name: the model wrote no case ($$log)"; tail -n 5 $$log; status=1; continue; \
+	  fi; \
+	  timeout $(TEST_TIMEOUT) $(SIM) $(SIM_FILELIST) $(GATE_STC_FILELIST) $$dir/$${top}_netlist.v \
+	    $(GATE_CELL_MODELS) $(GATE_SIM_FLAGS) $(SIM_TOP) tb_stc $(SIM_PARAM)CONFIG=$$config \
+	    $(SIM_FLAGS) +case_dir=$$case >> $$log 2>&1; rc=$$?; \
+	  if [ $$rc -eq 0 ] && grep -q '$(SIM_PASS_TEXT)' $$log && ! grep -q '$(GATE_STC_X_START)' $$log; then \
+	    echo "FAIL gate stc.top.$$name: the netlist did not start from unknown outputs ($$log)"; status=1; \
+	  elif [ $$rc -eq 0 ] && grep -q '$(SIM_PASS_TEXT)' $$log && ! grep -q '$(GATE_STC_KNOWN)' $$log; then \
+	    echo "FAIL gate stc.top.$$name: no report of known control outputs ($$log)"; status=1; \
+	  elif [ $$rc -eq 0 ] && grep -q '$(SIM_PASS_TEXT)' $$log; then \
+	    echo "PASS gate stc.top.$$name: $$(grep -m 1 'cycles compared' $$log | sed 's/^tb_stc: //')"; \
+	    grep -m 1 '$(GATE_STC_KNOWN)' $$log | sed 's/^tb_stc_known: /  /'; \
+	  elif [ $$rc -eq 124 ]; then \
+	    echo "FAIL gate stc.top.$$name: time-out after $(TEST_TIMEOUT) s ($$log)"; status=1; \
+	  else \
+	    echo "FAIL gate stc.top.$$name: exit code $$rc ($$log)"; grep -m 5 -E 'error|Error|ERROR|FATAL' $$log; status=1; \
+	  fi; \
+	done; \
+	exit $$status
+
 gate-test:
 	@status=0; \
-	for run in $(GATE_RUNS) psn lbist; do \
+	for run in $(GATE_RUNS) psn lbist stc; do \
 	  $(MAKE) --no-print-directory gate-$$run || status=1; \
 	done; \
 	exit $$status
