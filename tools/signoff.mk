@@ -349,15 +349,19 @@ gate-lbist: lbist-present
 # ----------------------------------------------------------------------------
 # Gate-level simulation of the self-test controller
 # ----------------------------------------------------------------------------
-# The production row is synthesized as synth-stc_prod synthesizes it, and each
-# test of GATE_STC_TESTS must be a top-level test of that row. The module line
-# of a copy of the netlist gets the CONFIG parameter, as for the logic BIST.
-# files_gate.f binds a checker that fails on any unknown control output from
-# the first cycle of reset, and a run must also start from unknown outputs.
+# The production row is synthesized as synth-stc_prod synthesizes it. Each
+# test of GATE_STC_TESTS must be in the top-level test list, and the model
+# writes its case for the netlist's row, whatever row the list gives it. The
+# power-on test is of the production row there as well, and the field tests
+# (a failing engine, stop-on-fail, a busy engine) run on the TEST row there.
+# The module line of a copy of the netlist gets the CONFIG parameter, as for
+# the logic BIST. files_gate.f binds a checker that fails on any unknown
+# control output from the first cycle of reset, and a run must also start
+# from unknown outputs.
 GATE_STC_RUN      := stc_prod
 GATE_STC_CONFIG    = $(SYNTH_CLUSTER_$(GATE_STC_RUN))
 GATE_STC_FILELIST := dv/stc/tb/files_gate.f
-GATE_STC_TESTS    := por_prod
+GATE_STC_TESTS    := por_prod outcome_fail sof_stop sr1_busy_own_run
 GATE_STC_DIR       = $(GATE_DIR)/stc
 GATE_STC_X_START  := design outputs at time 0 unknown
 GATE_STC_KNOWN    := tb_stc_known: control outputs known in cycles
@@ -384,10 +388,10 @@ gate-stc: stc-present
 	sed -n 's/^Note: \[FLOW-040\] \([0-9]* cells\).*/  netlist of row $(GATE_STC_CONFIG): \1/p' $$dir/synth.log; \
 	status=0; \
 	test -n "$(strip $(GATE_STC_TESTS))" || { echo "FAIL gate stc: no test listed"; exit 1; }; \
-	for item in $(foreach test,$(GATE_STC_TESTS),$(test):$(STC_CONFIG_$(test))); do \
-	  name=$${item%%:*}; config=$${item#*:}; log=$$dir/top.$$name.log; case=$$dir/case/$$name; \
-	  if [ "$$config" != "$(GATE_STC_CONFIG)" ]; then \
-	    echo "FAIL gate stc.top.$$name: written for row '$$config', the netlist is row $(GATE_STC_CONFIG)"; status=1; continue; \
+	for item in $(foreach test,$(GATE_STC_TESTS),$(test):$(if $(filter $(test),$(STC_TOP_TESTS)),listed)); do \
+	  name=$${item%%:*}; config=$(GATE_STC_CONFIG); log=$$dir/top.$$name.log; case=$$dir/case/$$name; \
+	  if [ "$${item#*:}" != listed ]; then \
+	    echo "FAIL gate stc.top.$$name: not in the top-level test list"; status=1; continue; \
 	  fi; \
 	  if ! $(PYTHON) dv/stc/model/gen_case.py --test $$name --config $$config --out $$case > $$log 2>&1; then \
 	    echo "FAIL gate stc.top.$$name: the model wrote no case ($$log)"; tail -n 5 $$log; status=1; continue; \
