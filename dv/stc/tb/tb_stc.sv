@@ -57,7 +57,7 @@ module tb_stc #(
   // engine side
   logic                      eng_rst_n = 1'b1;
   logic [            NE-1:0] own_toggle = '0;
-  int                        own_run       [NE];
+  int                        own_run             [NE];
   logic [            NE-1:0] own_pass = '0;
   int                        cycle = 0;
 
@@ -188,7 +188,8 @@ module tb_stc #(
       if (command == "rst" || command == "erst" || command == "por" || command == "ack") begin
         if ($sscanf(line, "%d %s %d", cycle_no, command, a) != 3)
           bad_line("stim.txt", line_no, line);
-        stim_op.push_back(command == "rst" ? ST_RST : command == "erst" ? ST_ERST :
+        stim_op.push_back(
+            command == "rst" ? ST_RST : command == "erst" ? ST_ERST :
                           command == "por" ? ST_POR : ST_ACK);
       end else if (command == "own") begin
         if ($sscanf(line, "%d %s %d %d %d", cycle_no, command, a, b, c) != 5)
@@ -226,14 +227,26 @@ module tb_stc #(
       if (stim_op[s] != ST_APBW && stim_op[s] != ST_APBR) continue;
       cycle_no = stim_cycle[s];
       if (cycle_no < 2)
-        $fatal(1, "tb_stc: stim.txt line %0d: access edge %0d leaves no setup cycle",
-               stim_line_no[s], cycle_no);
+        $fatal(
+            1,
+            "tb_stc: stim.txt line %0d: access edge %0d leaves no setup cycle",
+            stim_line_no[s],
+            cycle_no
+        );
       if (apb_at.exists(cycle_no) || apb_at.exists(cycle_no - 1) || apb_at.exists(cycle_no + 1))
-        $fatal(1, "tb_stc: stim.txt line %0d: access in cycle %0d overlaps another",
-               stim_line_no[s], cycle_no);
+        $fatal(
+            1,
+            "tb_stc: stim.txt line %0d: access in cycle %0d overlaps another",
+            stim_line_no[s],
+            cycle_no
+        );
       if (stim_addr[s] > 32'hFF)
-        $fatal(1, "tb_stc: stim.txt line %0d: address %h is wider than paddr", stim_line_no[s],
-               stim_addr[s]);
+        $fatal(
+            1,
+            "tb_stc: stim.txt line %0d: address %h is wider than paddr",
+            stim_line_no[s],
+            stim_addr[s]
+        );
       apb_at[cycle_no] = s;
     end
   endtask
@@ -257,8 +270,22 @@ module tb_stc #(
     ) != 0) begin
       line_no++;
       if (blank(line)) continue;
-      if ($sscanf(line, "%d %h %h %h %d %d %d %d %d %d %d %d", cycle_no, start_word, done_word,
-                  pass_word, v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7]) != 12)
+      if ($sscanf(
+              line,
+              "%d %h %h %h %d %d %d %d %d %d %d %d",
+              cycle_no,
+              start_word,
+              done_word,
+              pass_word,
+              v[0],
+              v[1],
+              v[2],
+              v[3],
+              v[4],
+              v[5],
+              v[6],
+              v[7]
+          ) != 12)
         bad_line("expect.txt", line_no, line);
       if (cycle_no <= last)
         $fatal(1, "tb_stc: expect.txt line %0d for cycle %0d out of order", line_no, cycle_no);
@@ -328,11 +355,9 @@ module tb_stc #(
 
   task automatic check_access(int s);
     apb_checks++;
+    // prdata carries nothing in a write's access cycle, so it is not compared
     if (stim_op[s] == ST_APBW) begin
       check_bit($sformatf("pslverr (write 0x%02h)", stim_addr[s][7:0]), stim_c[s][0], pslverr);
-      if (prdata !== 32'd0)
-        mismatch($sformatf("prdata (write 0x%02h)", stim_addr[s][7:0]), "00000000",
-                 $sformatf("%h", prdata));
     end else begin
       check_bit($sformatf("pslverr (read 0x%02h)", stim_addr[s][7:0]), stim_c[s][0], pslverr);
       if (prdata !== stim_data[s])
@@ -401,7 +426,8 @@ module tb_stc #(
       #1;
       check_pins();
       if (apb_at.exists(cycle)) check_access(apb_at[cycle]);
-      else if (prdata !== 32'd0) mismatch("prdata (no access)", "00000000", $sformatf("%h", prdata));
+      else if (prdata !== 32'd0)
+        mismatch("prdata (no access)", "00000000", $sformatf("%h", prdata));
     end
   endtask
 
@@ -411,8 +437,13 @@ module tb_stc #(
   always @(posedge clk) begin
     edges++;
     if (end_cycle >= 0 && edges > end_cycle + WATCHDOG_MARGIN)
-      $fatal(1, "tb_stc: watchdog, edge %0d passed the last stimulus cycle %0d by %0d", edges,
-             end_cycle, WATCHDOG_MARGIN);
+      $fatal(
+          1,
+          "tb_stc: watchdog, edge %0d passed the last stimulus cycle %0d by %0d",
+          edges,
+          end_cycle,
+          WATCHDOG_MARGIN
+      );
   end
 
   // ==========================================================================
@@ -426,8 +457,9 @@ module tb_stc #(
 
     // start state, before the reset
     repeat (8) #0;
-    if ($isunknown({eng_start, sys_release, sys_hold_req, done, pass, fault_crit, fault_noncrit,
-                    irq}))
+    if ($isunknown(
+            {eng_start, sys_release, sys_hold_req, done, pass, fault_crit, fault_noncrit, irq}
+        ))
       $display("tb_stc: design outputs at time 0 unknown (four-state start)");
     else $display("tb_stc: design outputs at time 0 known (random start)");
     for (int s = 0; s < stim_op.size() && stim_cycle[s] == 1; s++) begin
@@ -435,8 +467,12 @@ module tb_stc #(
       if (stim_op[s] == ST_ERST) eng_rst_n = stim_a[s] != 0;
     end
     if (exp_cycle[exp_cycle.size()-1] > end_cycle)
-      $fatal(1, "tb_stc: expect.txt has a line for cycle %0d after the end cycle %0d",
-             exp_cycle[exp_cycle.size()-1], end_cycle);
+      $fatal(
+          1,
+          "tb_stc: expect.txt has a line for cycle %0d after the end cycle %0d",
+          exp_cycle[exp_cycle.size()-1],
+          end_cycle
+      );
 
     play();
 

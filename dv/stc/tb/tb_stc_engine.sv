@@ -34,18 +34,18 @@ module tb_stc_engine #(
   // ==========================================================================
   // Programs
   // ==========================================================================
-  int         div = 1;
-  int         phase = 0;
-  int         esync = 0;
-  int         programs = 0;
-  int         prog_number  [MAX_PROGRAMS];
-  int         prog_kind    [MAX_PROGRAMS+2];
-  int         prog_lat     [MAX_PROGRAMS+2];
-  int         prog_run     [MAX_PROGRAMS+2];
-  logic       prog_pass    [MAX_PROGRAMS+2];
-  logic       prog_late    [MAX_PROGRAMS+2];
-  int         prog_width   [MAX_PROGRAMS+2];
-  bit         loaded = 1'b0;
+  int   div = 1;
+  int   phase = 0;
+  int   esync = 0;
+  int   programs = 0;
+  int   prog_number   [  MAX_PROGRAMS];
+  int   prog_kind     [MAX_PROGRAMS+2];
+  int   prog_lat      [MAX_PROGRAMS+2];
+  int   prog_run      [MAX_PROGRAMS+2];
+  logic prog_pass     [MAX_PROGRAMS+2];
+  logic prog_late     [MAX_PROGRAMS+2];
+  int   prog_width    [MAX_PROGRAMS+2];
+  bit   loaded = 1'b0;
 
   function automatic int kind_code(string kind);
     if (kind == "A") return ACCEPT;
@@ -72,11 +72,28 @@ module tb_stc_engine #(
     ) != 0) begin
       line_no++;
       command = "";
-      if ($sscanf(line, "%s %d", command, index) != 2) continue;
+      if (line.len() <= 1) continue;
+      if ($sscanf(line, "%s %d", command, index) != 2)
+        $fatal(1, "tb_stc_engine %0d: engines.txt line %0d unparsed", INDEX, line_no);
       if (index != INDEX) continue;
       if (command == "setup") begin
-        if ($sscanf(line, "%s %d %d %d %d %s %d %d %d %d %d", command, index, a, b, c, kind, d,
-                    e, f, g, h) != 11 || kind_code(kind) < 0)
+        if ($sscanf(
+                line,
+                "%s %d %d %d %d %s %d %d %d %d %d",
+                command,
+                index,
+                a,
+                b,
+                c,
+                kind,
+                d,
+                e,
+                f,
+                g,
+                h
+            ) != 11 || kind_code(
+                kind
+            ) < 0)
           $fatal(1, "tb_stc_engine %0d: engines.txt line %0d unparsed", INDEX, line_no);
         div = a;
         phase = b;
@@ -89,8 +106,11 @@ module tb_stc_engine #(
         prog_width[MAX_PROGRAMS] = h;
         loaded = 1'b1;
       end else if (command == "prog") begin
-        if ($sscanf(line, "%s %d %d %s %d %d %d %d %d", command, index, h, kind, a, b, c, d, e)
-            != 9 || kind_code(kind) < 0 || h < 0)
+        if ($sscanf(
+                line, "%s %d %d %s %d %d %d %d %d", command, index, h, kind, a, b, c, d, e
+            ) != 9 || kind_code(
+                kind
+            ) < 0 || h < 0)
           $fatal(1, "tb_stc_engine %0d: engines.txt line %0d unparsed", INDEX, line_no);
         if (programs >= MAX_PROGRAMS)
           $fatal(1, "tb_stc_engine %0d: more than %0d programs", INDEX, MAX_PROGRAMS);
@@ -109,8 +129,9 @@ module tb_stc_engine #(
     $fclose(fd);
     if (!loaded) $fatal(1, "tb_stc_engine %0d: engines.txt has no setup line", INDEX);
     if (div < 1 || phase < 0 || phase >= div || esync < 0 || esync > 2)
-      $fatal(1, "tb_stc_engine %0d: clock %0d/%0d or sync %0d out of range", INDEX, div, phase,
-             esync);
+      $fatal(
+          1, "tb_stc_engine %0d: clock %0d/%0d or sync %0d out of range", INDEX, div, phase, esync
+      );
   endtask
 
   // ==========================================================================
@@ -164,7 +185,7 @@ module tb_stc_engine #(
             slot = MAX_PROGRAMS;
             for (int p = 0; p < programs; p++) if (prog_number[p] == taken) slot = p;
             current <= slot;
-            taken <= taken + 1;
+            taken   <= taken + 1;
             if (prog_kind[slot] == ACCEPT) begin
               if (prog_lat[slot] == 0) begin
                 done  <= 1'b0;
