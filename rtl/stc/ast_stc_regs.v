@@ -95,8 +95,7 @@ module ast_stc_regs (
   localparam [STEP_W-1:0] POR_FIRST = RST_SCHED[AST_STC_SCHED_POR_FIRST_LSB+:STEP_W];
   localparam [STEP_W-1:0] POR_LAST = RST_SCHED[AST_STC_SCHED_POR_LAST_LSB+:STEP_W];
   localparam [SHIFT_W-1:0] SHIFT_MAX = AST_STC_MAX_SHIFT[SHIFT_W-1:0];
-  localparam [SHIFT_W-1:0] RST_SHIFT_RAW = RST_SCHED[AST_STC_SCHED_SHIFT_LSB+:SHIFT_W];
-  localparam [SHIFT_W-1:0] RST_SHIFT = (RST_SHIFT_RAW > SHIFT_MAX) ? SHIFT_MAX : RST_SHIFT_RAW;
+  localparam [SHIFT_W-1:0] RST_SHIFT = RST_SCHED[AST_STC_SCHED_SHIFT_LSB+:SHIFT_W];
   localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
 
   // ==========================================================================
@@ -265,9 +264,9 @@ module ast_stc_regs (
   reg end_ie_q;
   reg missed_ie_q;
 
-  // SHIFT codes above 20 are stored as 20, so reads show the scale in use.
+  // SHIFT keeps the written code and reads it back. Codes above 20 act as 20.
   wire [SHIFT_W-1:0] write_shift = pwdata[AST_STC_SCHED_SHIFT_LSB+:SHIFT_W];
-  wire [SHIFT_W-1:0] write_shift_held = (write_shift > SHIFT_MAX) ? SHIFT_MAX : write_shift;
+  wire [SHIFT_W-1:0] shift_acting = (shift_q > SHIFT_MAX) ? SHIFT_MAX : shift_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -280,7 +279,7 @@ module ast_stc_regs (
     end else if (write_sched) begin
       field_first_q <= pwdata[AST_STC_SCHED_FIELD_FIRST_LSB+:STEP_W];
       field_last_q  <= pwdata[AST_STC_SCHED_FIELD_LAST_LSB+:STEP_W];
-      shift_q       <= write_shift_held;
+      shift_q       <= write_shift;
       periodic_q    <= pwdata[AST_STC_SCHED_PERIODIC];
       end_ie_q      <= pwdata[AST_STC_SCHED_END_IE];
       missed_ie_q   <= pwdata[AST_STC_SCHED_MISSED_IE];
@@ -509,7 +508,7 @@ module ast_stc_regs (
 
   assign field_first = field_first_q;
   assign field_last = field_last_q;
-  assign shift = shift_q;
+  assign shift = shift_acting;
   assign period = period_q;
   assign periodic = periodic_q;
   assign periodic_set = write_sched & pwdata[AST_STC_SCHED_PERIODIC] & ~periodic_q;
