@@ -42,6 +42,10 @@ UNIT_PREFIX = "ast_"
 RTL_FOLDER = "rtl"
 EQUIV_OPTIONS = ""
 MAX_JOBS = 6
+# Rows first drawn per unit and class before the rest, and whether lines
+# outside RTL_FOLDER (shared wrappers) are drawn
+UNIT_FLOOR = 0
+OWN_FOLDER_ONLY = False
 
 # Files and folders the test recipes read besides rtl/
 LINKED = ["Makefile", "tools", "dv", "scripts", "sw"]
@@ -262,6 +266,8 @@ def rtl_files(root):
     for entry in (root / RTL_LIST).read_text().split():
         if entry.startswith("+") or entry.startswith("-"):
             continue
+        if OWN_FOLDER_ONLY and pathlib.PurePath(entry).parent != pathlib.PurePath(RTL_FOLDER):
+            continue
         if entry.endswith(".v"):
             files.append(entry)
     return files
@@ -331,6 +337,15 @@ def write_table(rows):
         "each class. The test column names the test that must fail with the",
         "mutant applied.",
         "",
+    ]
+    if UNIT_FLOOR:
+        out += [
+            f"Each unit without a row of a class is first given {UNIT_FLOOR} row of that class,",
+            "drawn from its own lines, and the other rows are drawn over the lines of",
+            "every unit.",
+            "",
+        ]
+    out += [
         "A mutant that survives its test is given a new or stronger test instead",
         "of a new draw. The added test column then names the test that must fail,",
         "and the runs use it in place of the test column, which keeps the drawn",
@@ -389,9 +404,12 @@ def unit_of(path):
 
 
 def test_for(unit, text):
+    """A keyword entry may name the units it serves as a third item."""
     if unit in TOP_UNITS:
         lowered = text.lower()
-        for keyword, test in KEYWORD_TEST:
+        for keyword, test, *units in KEYWORD_TEST:
+            if units and unit not in units[0]:
+                continue
             if re.search(keyword, lowered):
                 return test
     return UNIT_TEST[unit]
@@ -448,7 +466,19 @@ def draw(args):
     drawn = []
     for kind in ("control", "datapath"):
         keys = sorted(candidates[kind])
-        for key in shuf(keys, want[kind], source):
+        # A unit without a row of this class gets UNIT_FLOOR rows first, so
+        # that a small unit is not left out by a draw over all lines.
+        have = {unit_of(row["File"]) for row in rows if row["Class"] == kind}
+        units = sorted({unit_of(key.rsplit(":", 1)[0]) for key in keys} - have)
+        for unit in units if UNIT_FLOOR else []:
+            own = [key for key in keys if unit_of(key.rsplit(":", 1)[0]) == unit]
+            count = min(UNIT_FLOOR, want[kind] - sum(1 for entry in drawn if entry[0] == kind))
+            for key in shuf(own, count, source) if count > 0 else []:
+                drawn.append((kind, key))
+        taken = {key for entry_kind, key in drawn if entry_kind == kind}
+        rest = [key for key in keys if key not in taken]
+        count = want[kind] - len(taken)
+        for key in shuf(rest, count, source) if count > 0 else []:
             drawn.append((kind, key))
     next_id = max((int(row["Id"][1:]) for row in rows), default=0) + 1
     for number, (kind, key) in enumerate(drawn):
@@ -923,6 +953,44 @@ LBIST_KEYWORD_TEST = [
     (r"overrun", "lbist.top.compress_overrun"),
 ]
 
+# The self-test controller's units are mapped to its top-level tests, each
+# line by the first keyword found for its unit. The top's only drawable line
+# is its row check, which the refused row tests. The engine port's own bench
+# is not used, so that every drawn test compares every pin with the model.
+STC_UNIT_TEST = {
+    "stc_regs": "stc.top.access_map",
+    "stc_seq": "stc.top.reads_during_schedule",
+    "stc_engine": "stc.top.wide_outcomes",
+    "stc_timer": "stc.top.timer_period_large",
+    "stc": "stc.elab.refused",
+}
+STC_REGS = {"stc_regs"}
+STC_SEQ = {"stc_seq"}
+STC_ENGINE = {"stc_engine"}
+STC_TIMER = {"stc_timer"}
+STC_KEYWORD_TEST = [
+    (r"lock", "stc.top.lock_writes", STC_REGS),
+    (r"key", "stc.top.start_keyed", STC_REGS),
+    (r"clear|sticky", "stc.top.clear_meets_fault", STC_REGS),
+    (r"timer", "stc.top.timer_meets_write", STC_REGS),
+    (r"count|missed", "stc.top.timer_while_busy", STC_REGS),
+    (r"abort", "stc.top.abort_running", STC_SEQ),
+    (r"irq|_ie\b", "stc.top.irq_enables", STC_SEQ),
+    (r"refus|cause|range|long_enough|has_engine", "stc.top.refusal_causes", STC_SEQ),
+    (r"ack|grant|hold", "stc.top.hold_stale_ack", STC_SEQ),
+    (r"miss", "stc.top.timer_while_busy", STC_SEQ),
+    (r"sof|stop|crit|left_out", "stc.top.sof_stop", STC_SEQ),
+    (r"clear|fault", "stc.top.clear_meets_fault", STC_SEQ),
+    (r"(^|[^a-z])por|release", "stc.top.por_go_timing", STC_SEQ),
+    (r"hung", "stc.top.hung_later_step", STC_ENGINE),
+    (r"accept|window", "stc.top.sr1_accept_window", STC_ENGINE),
+    (r"busy|seen", "stc.top.sr1_busy_own_run", STC_ENGINE),
+    (r"expire|timeout", "stc.top.timeout_edge", STC_ENGINE),
+    (r"pass", "stc.top.outcome_pass_late", STC_ENGINE),
+    (r"hold", "stc.top.hold_not_granted", STC_TIMER),
+    (r"wd_|expire|prescale|tick|shift|mask", "stc.top.timeout_edge", STC_TIMER),
+]
+
 BLOCKS = {
     "mbist": {},
     "lbist": {
@@ -952,6 +1020,22 @@ BLOCKS = {
         "UNIT_TEST": PSN_UNIT_TEST,
         "TOP_UNITS": {"psn_ingress", "psn_fuse", "psn"},
         "KEYWORD_TEST": PSN_KEYWORD_TEST,
+    },
+    "stc": {
+        "RTL_LIST": "rtl/stc/ast_stc.f",
+        "TABLE": ROOT / "dv" / "stc" / "mutants" / "table.rst",
+        "RESULTS": ROOT / "dv" / "stc" / "mutants" / "results.rst",
+        "BUILD": ROOT / "build" / "mutants_stc",
+        "RANDOM_SEED": b"ast_stc_mutants_1",
+        "UNIT_PREFIX": "ast_",
+        "RTL_FOLDER": "rtl/stc",
+        "EQUIV_OPTIONS": " -G CONFIG=3",
+        "UNIT_TEST": STC_UNIT_TEST,
+        "TOP_UNITS": {"stc_regs", "stc_seq", "stc_engine", "stc_timer", "stc"},
+        "KEYWORD_TEST": STC_KEYWORD_TEST,
+        # only the block's own five units; the shared wrappers of rtl/ are left out
+        "OWN_FOLDER_ONLY": True,
+        "UNIT_FLOOR": 1,
     },
 }
 
