@@ -35,11 +35,16 @@ module ast_stc_timer (
   localparam integer HOLD_W = AST_STC_HOLD_W;
 
   localparam [PRESCALE_W-1:0] PRESCALE_ONE = 1;
+  localparam [PRESCALE_W-1:0] PRESCALE_TWO = 2;
   localparam [TIMEOUT_W-1:0] TICK_ONE = 1;
+  localparam [TIMEOUT_W-1:0] TICK_TWO = 2;
   localparam [PERIOD_W-1:0] PERIOD_ONE = 1;
   localparam [HOLD_W-1:0] HOLD_ONE = 1;
+  localparam [HOLD_W-1:0] HOLD_TWO = 2;
   localparam [31:0] SHIFT_MAX_WORD = AST_STC_MAX_SHIFT;
   localparam [SHIFT_W-1:0] SHIFT_MAX = SHIFT_MAX_WORD[SHIFT_W-1:0];
+  localparam [SHIFT_W-1:0] SHIFT_ZERO = 0;
+  localparam [SHIFT_W-1:0] SHIFT_ONE = 1;
 
   localparam [PERIOD_W-1:0] RST_PERIOD_LEFT = RST_PERIODIC ? RST_PERIOD - PERIOD_ONE : 0;
   localparam RST_TIMER_REQ = RST_PERIODIC && (RST_PERIOD == PERIOD_ONE);
@@ -71,25 +76,33 @@ module ast_stc_timer (
   // Watchdog
   // ==========================================================================
   // The prescaler and the tick counter hold the cycles elapsed since the
-  // start edge, so they load a count of one at that edge. The expiry flop is
-  // set one edge early, at the last cycle of the last tick.
+  // start edge s, and the expiry flop is set one edge early, at the last
+  // cycle of the last tick. wd_start comes late in the cycle from the APB
+  // decode (an ABORT at the start edge), so it sets one flop, and the
+  // counters load at s + 1 with two cycles already elapsed. Timeouts of one
+  // and two cycles expire from the start and load edges directly. SHIFT and
+  // TIMEOUT hold still from s to s + 1.
   reg [PRESCALE_W-1:0] prescale_q;
   reg [PRESCALE_W-1:0] mask_q;
   reg [TIMEOUT_W-1:0] ticks_q;
   reg [TIMEOUT_W-1:0] tick_last_q;
+  reg wd_load_q;
   reg wd_on_q;
 
   reg [PRESCALE_W-1:0] start_mask;
   wire [SHIFT_W-1:0] shift_used;
   wire shift_zero;
-  wire start_last;
+  wire shift_one;
+  wire timeout_one;
+  wire timeout_two;
   wire prescale_full;
   wire wd_last;
 
   integer bit_index;
 
   assign shift_used = (shift > SHIFT_MAX) ? SHIFT_MAX : shift;
-  assign shift_zero = (shift_used == {SHIFT_W{1'b0}});
+  assign shift_zero = (shift_used == SHIFT_ZERO);
+  assign shift_one  = (shift_used == SHIFT_ONE);
 
   // 2^SHIFT - 1
   always @* begin
@@ -98,8 +111,10 @@ module ast_stc_timer (
     end
   end
 
-  // a timeout of one cycle expires at the edge after the start
-  assign start_last = shift_zero && (wd_timeout == TICK_ONE);
+  // TIMEOUT x 2^SHIFT of one and of two cycles
+  assign timeout_one = shift_zero && (wd_timeout == TICK_ONE);
+  assign timeout_two = (shift_zero && (wd_timeout == TICK_TWO)) ||
+      (shift_one && (wd_timeout == TICK_ONE));
 
   assign prescale_full = &(prescale_q | ~mask_q);
   assign wd_last = wd_on_q && prescale_full && (ticks_q == tick_last_q);
@@ -110,17 +125,19 @@ module ast_stc_timer (
       mask_q      <= {PRESCALE_W{1'b0}};
       ticks_q     <= {TIMEOUT_W{1'b0}};
       tick_last_q <= {TIMEOUT_W{1'b0}};
+      wd_load_q   <= 1'b0;
       wd_on_q     <= 1'b0;
       wd_expire   <= 1'b0;
-    end else if (wd_start) begin
-      prescale_q  <= shift_zero ? {PRESCALE_W{1'b0}} : PRESCALE_ONE;
-      mask_q      <= start_mask;
-      ticks_q     <= shift_zero ? TICK_ONE : {TIMEOUT_W{1'b0}};
-      tick_last_q <= wd_timeout - TICK_ONE;
-      wd_on_q     <= !start_last;
-      wd_expire   <= start_last;
     end else begin
-      if (wd_on_q) begin
+      wd_load_q <= wd_start;
+
+      // counters, free of wd_start
+      if (wd_load_q) begin
+        prescale_q  <= (shift_zero || shift_one) ? {PRESCALE_W{1'b0}} : PRESCALE_TWO;
+        mask_q      <= start_mask;
+        ticks_q     <= shift_zero ? TICK_TWO : (shift_one ? TICK_ONE : {TIMEOUT_W{1'b0}});
+        tick_last_q <= wd_timeout - TICK_ONE;
+      end else if (wd_on_q) begin
         if (prescale_full) begin
           prescale_q <= {PRESCALE_W{1'b0}};
           ticks_q    <= ticks_q + TICK_ONE;
@@ -128,8 +145,17 @@ module ast_stc_timer (
           prescale_q <= prescale_q + PRESCALE_ONE;
         end
       end
-      wd_on_q   <= wd_on_q && !wd_last;
-      wd_expire <= wd_last;
+
+      if (wd_start) begin
+        wd_on_q   <= 1'b0;
+        wd_expire <= timeout_one;
+      end else if (wd_load_q) begin
+        wd_on_q   <= !timeout_one && !timeout_two;
+        wd_expire <= timeout_two;
+      end else begin
+        wd_on_q   <= wd_on_q && !wd_last;
+        wd_expire <= wd_last;
+      end
     end
   end
 
@@ -167,26 +193,43 @@ module ast_stc_timer (
   // ==========================================================================
   // Hold wait
   // ==========================================================================
+  // hold_start comes late in the cycle from the APB decode, so it sets one
+  // flop and the count loads at the next edge, with the two edges already
+  // taken off. HOLD_WAIT cannot change there, because the request has set
+  // BUSY. A wait of one edge expires from the start flop directly.
   reg [HOLD_W-1:0] hold_left_q;
+  reg hold_load_q;
   reg hold_on_q;
 
   wire hold_last;
+  wire hold_short;
 
-  assign hold_last = hold_on_q && (hold_left_q == HOLD_ONE);
+  assign hold_last  = hold_on_q && (hold_left_q == HOLD_ONE);
+  assign hold_short = (hold_wait == HOLD_ONE) || (hold_wait == HOLD_TWO);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_left_q <= {HOLD_W{1'b0}};
+      hold_load_q <= 1'b0;
       hold_on_q   <= 1'b0;
       hold_expire <= 1'b0;
-    end else if (hold_start) begin
-      hold_left_q <= hold_wait - HOLD_ONE;
-      hold_on_q   <= (hold_wait != HOLD_ONE);
-      hold_expire <= (hold_wait == HOLD_ONE);
     end else begin
-      if (hold_on_q) hold_left_q <= hold_left_q - HOLD_ONE;
-      hold_on_q   <= hold_on_q && !hold_last;
-      hold_expire <= hold_last;
+      hold_load_q <= hold_start;
+
+      // the count ignores hold_start, whose flag stops it instead
+      if (hold_load_q) hold_left_q <= hold_wait - HOLD_TWO;
+      else if (hold_on_q) hold_left_q <= hold_left_q - HOLD_ONE;
+
+      if (hold_start) begin
+        hold_on_q   <= 1'b0;
+        hold_expire <= (hold_wait == HOLD_ONE);
+      end else if (hold_load_q) begin
+        hold_on_q   <= !hold_short;
+        hold_expire <= (hold_wait == HOLD_TWO);
+      end else begin
+        hold_on_q   <= hold_on_q && !hold_last;
+        hold_expire <= hold_last;
+      end
     end
   end
 
