@@ -110,8 +110,12 @@ module ast_stc_engine (
     hung_d    = hung && !done_rise;
 
     case (phase_q)
+      // start edge
+      // go arrives late in the cycle (an ABORT at the start edge holds it
+      // low) and reaches every port, so the window count loads while idle
+      // and go selects only the phase and the outcome.
       PHASE_IDLE: begin
-        // start edge
+        window_d = WINDOW_LOAD;
         if (go && sel) begin
           if (hung) begin
             outcome_d = AST_STC_OUT_HUNG;
@@ -120,8 +124,7 @@ module ast_stc_engine (
           end else if (!done_sync) begin
             phase_d = PHASE_RUN;
           end else begin
-            phase_d  = PHASE_WINDOW;
-            window_d = WINDOW_LOAD;
+            phase_d = PHASE_WINDOW;
           end
         end
       end
