@@ -414,3 +414,20 @@ def minimal_field(sc):
     sc.read_results()
     sc.status(fault_noncrit=1, fault_crit=0)
     sc.finish()
+
+
+def counts_saturate(sc):
+    """MISSED stops at 0xFFFF: PERIOD 1 during a schedule of more than
+    65,535 cycles misses a request at every edge."""
+    boot(sc)
+    sc.write_step(5, 0x1, 4095)
+    sc.write(bk.R_PERIOD, 1)
+    sc.program(0, run=70000)
+    sc.write_sched(first=5, last=5, shift=5, periodic=1)
+    sc.until(lambda: sc.block.missed_count == 0xFFFF, 80000, 'MISSED at its limit')
+    sc.idle(20)
+    sc.read(bk.R_COUNTS, want=1 | 0xFFFF << 16)
+    sc.wait_end(100000)
+    sc.read(bk.R_COUNTS)
+    sc.read_results()
+    sc.finish()

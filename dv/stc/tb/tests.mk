@@ -121,6 +121,8 @@ STC_TOP_TESTS                            += clear_meets_fault
 STC_CONFIG_clear_meets_fault             := 3
 STC_TOP_TESTS                            += irq_enables
 STC_CONFIG_irq_enables                   := 3
+STC_TOP_TESTS                            += counts_saturate
+STC_CONFIG_counts_saturate               := 3
 
 # ----------------------------------------------------------------------------
 # Register access and LOCK

@@ -53,6 +53,8 @@ class Scenario:
         self.notes = []
         self.checked = 0
         self.next_check = 0
+        self.start_level = [0] * self.ne
+        self.start_fall = [None] * self.ne
         self.last_access = None
         self.last_out = None
         self.end_cycle = None
@@ -122,6 +124,7 @@ class Scenario:
             self.expect.append((t, pins))
             self.last_pins = pins
         self.done_trace.append(done)
+        self._check_start_low(t, out.eng_start)
         for engine in self.engines:
             engine.edge(t, (out.eng_start >> engine.index) & 1, self.erst_n)
         ack = self.system.edge(t, out.sys_hold_req)
@@ -339,6 +342,24 @@ class Scenario:
         word = (values['first'] | values['last'] << 4 | values['shift'] << 16
                 | values['periodic'] << 24 | values['end_ie'] << 28 | values['missed_ie'] << 29)
         return self.write(bk.R_SCHED, word, err=err)
+
+    # ------------------------------------------------------------------
+    # Start low time
+    # ------------------------------------------------------------------
+    def _check_start_low(self, t, start):
+        """Every start stays low at least G cycles between two runs."""
+        for j in range(self.ne):
+            level = (start >> j) & 1
+            if level and not self.start_level[j]:
+                fall = self.start_fall[j]
+                if fall is not None and t - fall < self.row.g:
+                    raise ModelError('eng_start[%d] low for %d cycles before cycle %d'
+                                     % (j, t - fall, t))
+            if not level and self.start_level[j]:
+                self.start_fall[j] = t
+            self.start_level[j] = level
+        if not self.inputs.rst_n:
+            self.start_fall = [None] * self.ne
 
     # ------------------------------------------------------------------
     # Schedule-length check
