@@ -75,13 +75,11 @@ module ast_stc_timer (
   // ==========================================================================
   // Watchdog
   // ==========================================================================
-  // The prescaler and the tick counter hold the cycles elapsed since the
-  // start edge s, and the expiry flop is set one edge early, at the last
-  // cycle of the last tick. wd_start comes late in the cycle from the APB
-  // decode (an ABORT at the start edge), so it sets one flop, and the
-  // counters load at s + 1 with two cycles already elapsed. Timeouts of one
-  // and two cycles expire from the start and load edges directly. SHIFT and
-  // TIMEOUT hold still from s to s + 1.
+  // The counters hold the cycles elapsed since the start edge s. wd_start
+  // arrives late from the APB decode (an ABORT at s holds it low), so it
+  // sets one flop and the counters load at s + 1, two cycles in. Timeouts of
+  // one and two cycles expire from those two edges directly. SHIFT and
+  // TIMEOUT do not change from s to s + 1.
   reg [PRESCALE_W-1:0] prescale_q;
   reg [PRESCALE_W-1:0] mask_q;
   reg [TIMEOUT_W-1:0] ticks_q;
@@ -186,17 +184,16 @@ module ast_stc_timer (
     end
   end
 
-  // A write that clears PERIODIC stops the timer at its own edge, before
-  // the flop could drop a request already set for the next edge.
+  // The gate stops requests from the edge of a write that clears PERIODIC,
+  // one edge before the flop would.
   assign timer_req = timer_req_q && periodic;
 
   // ==========================================================================
   // Hold wait
   // ==========================================================================
-  // hold_start comes late in the cycle from the APB decode, so it sets one
-  // flop and the count loads at the next edge, with the two edges already
-  // taken off. HOLD_WAIT cannot change there, because the request has set
-  // BUSY. A wait of one edge expires from the start flop directly.
+  // hold_start arrives late from the APB decode, so it sets one flop and
+  // the count loads at the next edge, two cycles in. HOLD_WAIT cannot change
+  // there, because the request has set BUSY.
   reg [HOLD_W-1:0] hold_left_q;
   reg hold_load_q;
   reg hold_on_q;
