@@ -11,6 +11,8 @@ from .engine import Engine, EngineSetup, Program, System, SystemSetup
 
 # cycles after the last stimulus that the case still compares
 TAIL_CYCLES = 8
+# queued programs an engine of the testbench holds
+MAX_PROGRAMS = 512
 
 
 class ScenarioError(ValueError):
@@ -436,6 +438,10 @@ class Scenario:
     def emit(self, out_dir):
         if self.end_cycle is None:
             raise ScenarioError('scenario has no end')
+        for engine in self.engines:
+            if len(engine.programs) > MAX_PROGRAMS:
+                raise ScenarioError('engine %d has %d programs, the testbench holds %d'
+                                    % (engine.index, len(engine.programs), MAX_PROGRAMS))
         os.makedirs(out_dir, exist_ok=True)
         lines = sorted(self.stim, key=lambda item: item[0])
         with open(os.path.join(out_dir, 'stim.txt'), 'w') as handle:
