@@ -347,7 +347,8 @@ Code  Outcome   Meaning
 
 COUNTS holds two 16-bit counters that stop at 0xFFFF and are cleared only by
 reset. FIELD_RUNS counts hold grants, MISSED counts missed field windows
-(section `Field schedule`_).
+(section `Field schedule`_). A hold window missed at the edge of a timer
+request that is not taken counts two.
 
 APB access
 ==========
@@ -688,7 +689,7 @@ Port             Dir  Width    Meaning
 APB              in   .        psel, penable, pwrite, paddr, pwdata, pstrb, pprot
 prdata           out  32       read data
 pslverr          out  1        error
-table            out  16 x 30  step entries, entry i in bits 30i + 29 to 30i
+step_table       out  16 x 30  step entries, entry i in bits 30i + 29 to 30i
 has_engine       out  16       per step: ENGINES is not 0
 long_enough      out  16       per step: TIMEOUT x 2^SHIFT >= ACCEPT + G
 field_first      out  4        FIELD_FIRST
@@ -715,7 +716,7 @@ results          in   32       RESULTS
 outcomes         in   NE x 3   engine outcome codes
 hung             in   NE       hung masks of the engine ports
 count_run        in   1        pulse: FIELD_RUNS increments
-count_missed     in   1        pulse: MISSED increments
+count_missed     in   2        MISSED increments by this value (0 to 2)
 ===============  ===  =======  ====================================================
 
 The sticky flags START_IGNORED, WRITE_LOCKED and KEY_ERROR, LOCKED and the
@@ -732,7 +733,7 @@ Port             Dir  Width    Meaning
 ===============  ===  =======  ====================================================
 por_seen         in   1        synchronized ``por_go``
 ack_seen         in   1        synchronized ``sys_hold_ack``
-settings         in   .        table, has_engine, long_enough, field_first,
+settings         in   .        step_table, has_engine, long_enough, field_first,
                                field_last, hold_wait, end_ie, missed_ie
 cmd_start        in   1        keyed START
 cmd_abort        in   1        keyed ABORT
@@ -755,7 +756,8 @@ end_flag         out  1        STATUS.END
 missed_flag      out  1        STATUS.MISSED
 results          out  32       RESULTS
 count_run        out  1        pulse: a hold grant
-count_missed     out  1        pulse: a missed window or a timer request not taken
+count_missed     out  2        missed windows and timer requests not taken at this
+                               edge (0 to 2)
 sys_hold_req     out  1        register
 sys_release      out  1        register
 done, pass       out  1        registers
@@ -797,6 +799,9 @@ the accept window counter and the flags of section `Engine port`_.
 ast_stc_timer
 -------------
 
+Parameters: RST_PERIOD and RST_PERIODIC, the row's reset values, so that a
+row whose PERIODIC resets to 1 has its first request at r + 1 + PERIOD.
+
 ===============  ===  =====  ====================================================
 Port             Dir  Width  Meaning
 ===============  ===  =====  ====================================================
@@ -816,8 +821,12 @@ hold_expire      out  1      pulse: this edge is the hold wait's last
 The watchdog's prescaler is cleared at the step's start edge and counts
 2^SHIFT cycles a tick; the tick counter is compared with the registered
 TIMEOUT. The period counter is reloaded at every request. ``wd_expire`` and
-``timer_req`` come from registers, so the sequencer's timing paths start at
-flops.
+the request flop behind ``timer_req`` are registers, so the sequencer's
+timing paths start at flops. ``timer_req`` is that flop gated by
+``periodic``, so a write that clears PERIODIC stops a request at its own
+edge. The timer has no stop input: an expiry may still come after its step
+ended or its hold was granted, and the engine ports and the sequencer ignore
+it then.
 
 Budgets
 =======
