@@ -431,3 +431,19 @@ def counts_saturate(sc):
     sc.read(bk.R_COUNTS)
     sc.read_results()
     sc.finish()
+
+
+def missed_meets_timer(sc):
+    """PERIOD 1 with no grant: every window is missed at an edge at which a
+    timer request is also not taken, and MISSED counts that edge once."""
+    boot(sc)
+    sc.set_ack(0)
+    sc.write(bk.R_HOLD_WAIT, 10)
+    sc.write(bk.R_PERIOD, 1)
+    sc.write_sched(periodic=1)
+    sc.until(lambda: len(sc.block.schedules) >= 4, 200, 'three windows')
+    sc.read(bk.R_COUNTS)
+    sc.read_results()
+    missed = [s for s in sc.block.schedules[1:] if s.missed]
+    _want(len(missed) >= 3, 'windows not missed')
+    sc.finish()

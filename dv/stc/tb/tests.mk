@@ -123,6 +123,8 @@ STC_TOP_TESTS                            += irq_enables
 STC_CONFIG_irq_enables                   := 3
 STC_TOP_TESTS                            += counts_saturate
 STC_CONFIG_counts_saturate               := 3
+STC_TOP_TESTS                            += missed_meets_timer
+STC_CONFIG_missed_meets_timer            := 3
 
 # ----------------------------------------------------------------------------
 # Register access and LOCK

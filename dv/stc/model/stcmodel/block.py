@@ -300,6 +300,7 @@ class Block:
         self.results = [RES_NOT_RUN] * tables.STEPS
         self.field_runs = 0
         self.missed_count = 0
+        self.count_missed = 0
         self.hold_req = 0
         self.por_meta = 0
         self.por_sync = 0
@@ -518,7 +519,7 @@ class Block:
             self._log(t, 'START ignored')
         if timer_req and not timer_taken:
             sets['missed'] = 1
-            self.missed_count = min(self.missed_count + 1, 0xFFFF)
+            self.count_missed = 1
             self._log(t, 'timer request missed')
 
         # sequencer
@@ -579,6 +580,12 @@ class Block:
                 self.cur.outcomes[j] = decided
                 self._log(t, 'engine %d %s' % (j, OUTCOME_NAMES[decided[0]]))
 
+        # A missed window and a timer request not taken at one edge add one,
+        # as the sequencer's count_missed is a single pulse.
+        if self.count_missed:
+            self.missed_count = min(self.missed_count + 1, 0xFFFF)
+            self.count_missed = 0
+
         # sticky flags, CLEAR and LOCK
         for name in STICKY_BITS:
             cleared = 0 if cmd_clear else self.flags[name]
@@ -638,7 +645,7 @@ class Block:
                 return
             if t == self.hold_end:
                 self.no_grant = 1
-                self.missed_count = min(self.missed_count + 1, 0xFFFF)
+                self.count_missed = 1
                 late['missed'] = 1
                 late['fault_noncrit'] = 1
                 sched.missed = 1
