@@ -1,0 +1,23 @@
+# ============================================================================
+# tests_random.mk : self-test controller random tests and their rows
+# ============================================================================
+
+# ----------------------------------------------------------------------------
+# Main test row, three seeds
+# ----------------------------------------------------------------------------
+STC_TOP_TESTS                            += random_test_1
+STC_CONFIG_random_test_1                 := 3
+STC_TOP_TESTS                            += random_test_2
+STC_CONFIG_random_test_2                 := 3
+STC_TOP_TESTS                            += random_test_3
+STC_CONFIG_random_test_3                 := 3
+
+# ----------------------------------------------------------------------------
+# Slow engine, sixteen engines and the timer from reset
+# ----------------------------------------------------------------------------
+STC_TOP_TESTS                            += random_slow_1
+STC_CONFIG_random_slow_1                 := 4
+STC_TOP_TESTS                            += random_wide_1
+STC_CONFIG_random_wide_1                 := 2
+STC_TOP_TESTS                            += random_timer_1
+STC_CONFIG_random_timer_1                := 5
