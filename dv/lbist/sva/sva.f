@@ -1,5 +1,6 @@
 +incdir+rtl/lbist
 +incdir+rtl/lbist/cfg
++incdir+dv/include
 dv/lbist/sva/ast_lbist_apb_chk.sv
 dv/lbist/sva/ast_lbist_capture_chk.sv
 dv/lbist/sva/ast_lbist_load_chk.sv

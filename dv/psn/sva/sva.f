@@ -1,5 +1,6 @@
 +incdir+rtl/psn
 +incdir+rtl/psn/cfg
++incdir+dv/include
 dv/psn/sva/ast_psn_ingress_chk.sv
 dv/psn/sva/ast_psn_chain_chk.sv
 dv/psn/sva/ast_psn_node_chk.sv
