@@ -513,8 +513,11 @@ module ast_stc_regs (
   assign periodic = periodic_q;
   assign periodic_set = write_sched & pwdata[AST_STC_SCHED_PERIODIC] & ~periodic_q;
   assign hold_wait = hold_wait_q;
-  assign end_ie = end_ie_q;
-  assign missed_ie = missed_ie_q;
+
+  // The enables give the value held from this edge, because the sequencer's
+  // irq register must change at the edge at which an enable is written.
+  assign end_ie = write_sched ? pwdata[AST_STC_SCHED_END_IE] : end_ie_q;
+  assign missed_ie = write_sched ? pwdata[AST_STC_SCHED_MISSED_IE] : missed_ie_q;
 
   assign cmd_start = start_write;
   assign cmd_abort = ctrl_keyed & pwdata[AST_STC_CTRL_ABORT];
