@@ -462,7 +462,10 @@ def draw(args):
             candidates[kind][f"{path}:{index + 1}"] = (line, options)
     source = random_source()
     missing = args.count - len(rows)
-    want = {"control": missing // 2, "datapath": missing - missing // 2}
+    # Rows replaced after a prune keep the table half control, half datapath.
+    control = sum(1 for row in rows if row["Class"] == "control")
+    want_control = min(missing, max(0, args.count // 2 - control))
+    want = {"control": want_control, "datapath": missing - want_control}
     drawn = []
     for kind in ("control", "datapath"):
         keys = sorted(candidates[kind])
