@@ -6,7 +6,7 @@
 # Settings
 # ----------------------------------------------------------------------------
 # Units whose rows run in the check, each added once its own tests pass
-STC_MUTANT_CI_UNITS ?=
+STC_MUTANT_CI_UNITS ?= stc_regs stc_seq stc_engine stc_timer stc
 STC_MUTANT_TIMEOUT  ?= 300
 
 .PHONY: mutants-stc mutants-stc-ci
