@@ -345,19 +345,19 @@ ABORT                  a CTRL write with ABORT, sometimes with CLEAR, or with
 ``rst_n``              low for 1 to 4 cycles, then an access at r + 2 (a read,
                        a settings write or an access that gets ``pslverr``)
 ``por_start``          a rise while idle, alone, with a write at a (COLLISION),
-                       with a read at a or with an ABORT at a + 1; a rise while
-                       BUSY (START_IGNORED); high through one reset release in
-                       five
+                       with a read at a or with an ABORT at a + 1, a rise while
+                       BUSY (START_IGNORED), and a level held high through one
+                       reset release in five
 Accesses in a run      reads of every register and of unmapped addresses,
                        settings writes (WRITE_LOCKED), START (START_IGNORED),
                        CLEAR, writes to read-only and unmapped addresses and
                        writes with a partial strobe
 Accesses between runs  reads, accesses that get ``pslverr``, and CLEAR, ABORT
                        and empty CTRL writes
-Channel words          in a compression window, words with gaps in none, one
-                       or four cycles of ten, and bursts of 3 to 20 idle
-                       cycles; stray words outside the windows, which set
-                       OVERRUN; words in self-test runs and between runs,
+Channel words          words in a compression window with gaps in none, one
+                       or four cycles of ten and bursts of 3 to 20 idle
+                       cycles, stray words outside the windows, which set
+                       OVERRUN, and words in self-test runs and between runs,
                        which are ignored
 ``func_clk_en``        high in none, one or five cycles of ten, and ignored
                        in test mode
