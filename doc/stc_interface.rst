@@ -236,6 +236,7 @@ Bit     Name    Action when written as 1 with the key
 1       ABORT   end the schedule in progress early
 2       CLEAR   clear the sticky flags and both fault outputs
 3       LOCK    make every setting read-only until reset
+4       STOP    clear PERIODIC, so the period timer makes no further request
 31:16   KEY     must be 0xC35A
 ======  ======  ================================================================
 
@@ -249,7 +250,8 @@ Bits        Field        Type  Meaning
 7:4         FIELD_LAST   RW    last step of the field schedule
 11:8        POR_FIRST    R     first step of the power-on schedule, row value
 15:12       POR_LAST     R     last step of the power-on schedule, row value
-20:16       SHIFT        RW    timeout scale, 0 to 20 (larger values act as 20)
+20:16       SHIFT        RW    timeout scale, 0 to 20; reads return the written
+                                 value, and larger values act as 20
 24          PERIODIC     RW    period timer on
 28          END_IE       RW    irq enable of END
 29          MISSED_IE    RW    irq enable of MISSED
@@ -357,9 +359,11 @@ The slave has no wait states. ``pready`` is high whenever the block is out of
 reset. An access completes at its access edge (``psel``, ``penable`` and
 ``pready`` high). A read returns the register value held in the access
 cycle. ``prdata`` and ``pslverr`` are meaningful in the access cycle only,
-and ``prdata`` is 0 otherwise. Reads are always accepted.
+and ``prdata`` is 0 otherwise. Reads of mapped addresses are always
+accepted, and ``pstrb`` is ignored on reads.
 
-An access gets ``pslverr`` and changes nothing in the following cases.
+An access gets ``pslverr`` and changes nothing in the following cases. When
+several apply, the first in this list decides, and only its flag is set.
 
 * The address is not in the map, or a write is to a read-only register.
 * A write has ``pstrb`` other than 4'b1111.
@@ -371,7 +375,12 @@ An access gets ``pslverr`` and changes nothing in the following cases.
   the power-on schedule runs from the row's values.
 
 A keyed CTRL write with START at an edge at which the START is not taken
-gets ``pslverr`` and sets START_IGNORED. Its other command bits still act.
+gets ``pslverr`` and sets START_IGNORED. A keyed CTRL write with STOP while
+LOCKED is set gets ``pslverr`` and sets WRITE_LOCKED, and PERIODIC stays
+set. In both cases the other command bits still act. STOP is not refused
+while BUSY is set or before release, so software can always end periodic
+field tests, however short PERIOD is. A timer request at the edge of a STOP
+is still made, and none after it.
 A keyed CTRL write acts at its access edge x, every command bit in the same
 edge. ABORT while no schedule is busy, and a command write with no command
 bit, change nothing and get no error.
@@ -619,6 +628,7 @@ START and ABORT in one write, busy              START_IGNORED, the ABORT acts
 ABORT at the start edge of a step               no start rises, the schedule ends at that edge
 ABORT at the end edge of a step                 the result is written, the schedule ends there
 ABORT during the hold wait                      ends at x, ``sys_hold_req`` falls, no MISSED
+ABORT at a + HOLD_WAIT without a grant          the ABORT wins: ABORTED, no MISSED, no fault
 Grant seen at a + HOLD_WAIT                     the grant wins
 Outcome of rule 5 at s + T                      TIMEOUT
 CLEAR and a fault or flag set at one edge       the fault or flag stays set
@@ -658,6 +668,10 @@ Integration rules
 * The functional system raises ``sys_hold_ack`` only when every memory of
   the field schedule's engines is free, keeps it high until
   ``sys_hold_req`` falls, and drops it afterwards.
+* Choose PERIOD longer than the field schedule plus HOLD_WAIT and the time
+  software needs between schedules. While a timer request is taken at
+  nearly every edge, setting writes are refused, and only STOP, ABORT and
+  reset end the field tests.
 * Choose G at least the synchronizer depth of the slowest engine plus one of
   its clock periods, and ACCEPT at least that engine's start latency plus
   the block's synchronizer, as the row check demands.
