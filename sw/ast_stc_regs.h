@@ -73,6 +73,7 @@
 #define AST_STC_CTRL_ABORT                   1u
 #define AST_STC_CTRL_CLEAR                   2u
 #define AST_STC_CTRL_LOCK                    3u
+#define AST_STC_CTRL_STOP                    4u
 #define AST_STC_CTRL_KEY_LSB                 16u
 
 // ----------------------------------------------------------------------------

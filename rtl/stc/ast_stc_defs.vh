@@ -69,6 +69,7 @@ localparam integer AST_STC_CTRL_START = 0;
 localparam integer AST_STC_CTRL_ABORT = 1;
 localparam integer AST_STC_CTRL_CLEAR = 2;
 localparam integer AST_STC_CTRL_LOCK = 3;
+localparam integer AST_STC_CTRL_STOP = 4;
 localparam integer AST_STC_CTRL_KEY_LSB = 16;
 
 // ----------------------------------------------------------------------------
