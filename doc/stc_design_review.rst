@@ -184,12 +184,14 @@ The decisions are listed below.
        schedule), stc.top.random_test_1, stc.top.random_wide_1 and
        stc.top.random_timer_1 (setting writes before a late ``por_go``)
 
-Open finding
-============
+Open findings
+=============
 
-The finding below was worked out by reasoning on the synchronizers. It is
-not fixed in the specification, and no test can show it, because the
+The findings below are not fixed in the specification. SR10 was worked out
+by reasoning on the synchronizers, and no test can show it, because the
 simulation models give every synchronizer a latency of exactly two edges.
+SR11 follows from the rules for a refused request, which the model and the
+design keep.
 
 .. list-table::
    :header-rows: 1
@@ -215,3 +217,14 @@ simulation models give every synchronizer a latency of exactly two edges.
        time ``done`` rises, or sample ``pass`` two cycles after ``done`` is
        first seen high.
      - none
+   * - SR11
+     - Software writes FIELD_FIRST above FIELD_LAST, or HOLD_WAIT 0, with
+       PERIODIC set, and then LOCK. Every timer request is refused by the
+       range check, which sets only DONE, REFUSED, CAUSE and END. Neither
+       fault output rises and MISSED does not count, so the safety manager
+       sees no sign that the field tests have stopped until the next reset.
+     - medium
+     - Set ``fault_noncrit`` at a refused field request, as at a missed
+       window.
+     - stc.top.refusal_causes shows the present rule (no fault at a
+       refusal)

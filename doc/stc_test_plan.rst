@@ -189,7 +189,6 @@ ABORT in the hold wait                  ABORTED set, NO_GRANT stays clear,
 Timer request not taken                 MISSED flag and counter, no
                                         ``fault_noncrit``
 Refused field request                   STEP unchanged
-SHIFT written above 20                  stored and read back as 20
 ======================================  =====================================
 
 Top-level tests
