@@ -484,6 +484,11 @@ at edge z when one of the following happens.
   later steps of the range stay NOT_RUN.
 * ABORT is written at edge x (section `ABORT`_).
 
+STEP is set to the range's first step when a schedule is taken, and moves
+to k + 1 at f_k only when the schedule goes on. It keeps k when the
+schedule ends at f_k, and shows k + 1 when an ABORT ends the schedule in
+the gap before step k + 1. A refused request leaves it unchanged.
+
 At z, BUSY clears, DONE sets, END sets, and PASS is set only if every step
 of the range ran and passed and the schedule was not aborted. If a
 critical step of the range is left NOT_RUN by stop-on-fail or ABORT,
@@ -510,7 +515,11 @@ the start edge of the last step that started before x, and f_k its end.
   to the watchdog, the result is written at f_k, and the schedule ends at
   z = f_k.
 
-ABORTED is set at z and PASS is low. A field schedule drops
+ABORTED is set at z and PASS is low, and NO_GRANT stays clear. An ABORT at
+the edge of a hold grant, or at a + HOLD_WAIT, wins: the schedule ends at
+that edge, FIELD_RUNS and MISSED do not count, and no fault is set for the
+window. An ABORT at the request edge itself finds BUSY clear and changes
+nothing. A field schedule drops
 ``sys_hold_req`` at z. An aborted power-on schedule raises ``sys_release``
 at z like any other.
 
@@ -713,8 +722,9 @@ period           out  32       PERIOD
 periodic         out  1        PERIODIC
 periodic_set     out  1        pulse: a write sets PERIODIC from 0 to 1
 hold_wait        out  24       HOLD_WAIT
-end_ie           out  1        END_IE
-missed_ie        out  1        MISSED_IE
+end_ie           out  1        END_IE in force after this edge (the written value
+                               in the cycle of a SCHED write)
+missed_ie        out  1        MISSED_IE, likewise
 cmd_start        out  1        pulse: keyed START at this access edge
 cmd_abort        out  1        pulse: keyed ABORT
 cmd_clear        out  1        pulse: keyed CLEAR
