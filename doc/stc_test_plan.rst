@@ -177,18 +177,13 @@ case, so every top-level test checks the schedule-length formula on every
 schedule that it runs.
 
 Where the interface specification leaves a detail open, the model takes the
-readings below.
+reading below.
 
 ======================================  =====================================
 Situation                               Model
 ======================================  =====================================
-ABORT in the hold wait                  ABORTED set, NO_GRANT stays clear,
-                                        no MISSED; critical steps of the
-                                        range left NOT_RUN set
-                                        ``fault_crit``
 Timer request not taken                 MISSED flag and counter, no
                                         ``fault_noncrit``
-Refused field request                   STEP unchanged
 ======================================  =====================================
 
 Top-level tests
@@ -273,6 +268,10 @@ content.
      - TEST
      - CLEAR at the edge of a fault, a flag and a missed window; ``irq``
        against its enables
+   * - counts_saturate, missed_meets_timer
+     - TEST
+     - MISSED stopping at 0xFFFF; a missed window at the edge of a timer
+       request that is not taken
    * - access_map, shift_limit, lock_writes, reads_during_schedule
      - TEST
      - register map and ``pslverr`` rules, SHIFT above 20, LOCK and
@@ -287,6 +286,14 @@ content.
    * - prod_field
      - PROD
      - a field schedule on the production row, SHIFT 10
+   * - timer_from_reset
+     - TIMER
+     - requests at r + 1 + n x PERIOD from the reset release, missed
+       before ``sys_release``
+   * - minimal_field
+     - MINIMAL
+     - field schedules of the one-engine row passing, failing and timing
+       out
 
 Random tests
 ============

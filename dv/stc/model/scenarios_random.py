@@ -194,11 +194,14 @@ def _key_error(sc, rng):
 
 
 def _command(sc, rng):
-    """A keyed CTRL write with random command bits, LOCK rarely."""
-    bits = rng.getrandbits(3)
+    """A keyed CTRL write with random command bits, STOP often while the
+    timer runs, LOCK rarely."""
+    bits = rng.getrandbits(3) | rng.getrandbits(11) << 5
+    if rng.random() < (0.5 if sc.block.periodic else 0.1):
+        bits |= bk.CTRL_STOP
     if rng.random() < 0.03:
         bits |= bk.CTRL_LOCK
-    sc.ctrl(bits | rng.getrandbits(12) << 4)
+    sc.ctrl(bits)
 
 
 # ----------------------------------------------------------------------------
