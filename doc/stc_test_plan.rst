@@ -330,9 +330,9 @@ The actions are these:
   or above NE or a timeout below ACCEPT + G), SCHED (ranges, SHIFT up to 31,
   enables) and HOLD_WAIT (0 and small values among them), refused while
   BUSY, LOCKED or unreleased,
-* keyed START, keyed commands with random bits and LOCK among them, CTRL
-  writes without the key, writes with partial strobes, to read-only
-  registers and to unmapped addresses,
+* keyed START, keyed commands with random bits, STOP often while the
+  period timer runs and LOCK rarely, CTRL writes without the key, writes
+  with partial strobes, to read-only registers and to unmapped addresses,
 * ABORT and CLEAR at random edges, or at or next to the next request
   edge, grant, request rise, step start, step end or schedule end, found by
   running a copy of the model ahead,
