@@ -203,6 +203,50 @@ $(LBIST_COV_DIR)/top.%.result: $$(LBIST_COV_DIR)/build/top_$$(or $$(LBIST_CONFIG
 coverage-lbist-results: $$(LBIST_COV_RESULTS)
 
 # ----------------------------------------------------------------------------
+# Self-test controller builds and runs
+# ----------------------------------------------------------------------------
+# The self-test controller's lists are also read after this file. Every
+# top-level test runs on the build of its row, from a case folder of its
+# own, and each unit testbench and system test once.
+STC_COV_DIR        = $(COV_DIR)/stc
+STC_COV_LIST      := rtl/stc/ast_stc.f
+STC_COV_EXCLUSIONS := dv/cov/stc_exclusions.txt
+STC_COV_PLAN      := doc/stc_test_plan.rst
+STC_COV_FILES      = $(addprefix -f ,$(wildcard dv/stc/cov/cov.f)) $(wildcard dv/stc/cov/stc_cov.vlt)
+# The top-level runs take seconds, so their builds are compiled at -O0. The
+# engine port's bench runs for minutes at -O0 and seconds at -O1, so the unit
+# builds keep -O1.
+STC_COV_CXX       := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 OBJCACHE=
+STC_COV_UNIT_CXX  := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=
+STC_COV_RUN_FLAGS := +verilator+rand+reset+2
+
+STC_COV_TESTS      = $(STC_UNIT_DIRS:%=unit.%) $(STC_TOP_TESTS:%=top.%) $(STC_SYS_TESTS:%=sys.%)
+STC_COV_RESULTS    = $(STC_COV_TESTS:%=$(STC_COV_DIR)/%.result)
+
+.PHONY: coverage-stc-results
+.PRECIOUS: $(STC_COV_DIR)/build/unit_%.status $(STC_COV_DIR)/build/top_%.status
+
+$(STC_COV_DIR)/build/unit_%.status: FORCE
+	$(call cov_build,unit_$*,tb_$*,-f dv/stc/unit/$*/files.f $(STC_COV_FILES),$(STC_COV_UNIT_CXX),$(STC_COV_DIR))
+
+$(STC_COV_DIR)/build/top_%.status: FORCE
+	$(call cov_build,top_$*,tb_stc,-f dv/stc/tb/files.f $(STC_COV_FILES) -GCONFIG=$*,$(STC_COV_CXX),$(STC_COV_DIR))
+
+$(STC_COV_DIR)/build/sys.status: FORCE
+	$(call cov_build,sys,tb_stc_sys,-f dv/stc/sys/files.f $(STC_COV_FILES) $(wildcard dv/stc/cov/stc_sys_cov.vlt),$(STC_COV_CXX),$(STC_COV_DIR))
+
+$(STC_COV_DIR)/unit.%.result: $(STC_COV_DIR)/build/unit_%.status FORCE
+	$(call cov_run,unit.$*,unit_$*,$(STC_COV_RUN_FLAGS),$(STC_COV_DIR),stc.)
+
+$(STC_COV_DIR)/top.%.result: $$(STC_COV_DIR)/build/top_$$(or $$(STC_CONFIG_$$*),-without-row).status FORCE
+	$(call cov_run,top.$*,top_$(or $(STC_CONFIG_$*),-without-row),$(STC_COV_RUN_FLAGS) +case_dir=$(STC_COV_DIR)/case/$*,$(STC_COV_DIR),stc.,$(call STC_GEN,$*,$(STC_COV_DIR)/case/$*))
+
+$(STC_COV_DIR)/sys.%.result: $(STC_COV_DIR)/build/sys.status FORCE
+	$(call cov_run,sys.$*,sys,$(STC_COV_RUN_FLAGS) +case_dir=$(STC_COV_DIR)/case/sys_$*,$(STC_COV_DIR),stc.,$(call STC_SYS_CORE,$(STC_COV_DIR)/case/sys_$*))
+
+coverage-stc-results: $$(STC_COV_RESULTS)
+
+# ----------------------------------------------------------------------------
 # Merge and report
 # ----------------------------------------------------------------------------
 # Each block's runs are merged on their own and checked against the block's
@@ -239,19 +283,28 @@ LBIST_COV_CLEAN = $(LBIST_COV_DIR)/*.result $(LBIST_COV_DIR)/results.txt $(LBIST
 lbist_cov_report = echo "logic BIST coverage"; \
 	$(call cov_report,lbist,$(LBIST_COV_DIR),$(LBIST_COV_TESTS),lbist.,$(LBIST_COV_LIST),$(LBIST_COV_EXCLUSIONS),$(LBIST_COV_PLAN))
 
+STC_COV_CLEAN = $(STC_COV_DIR)/*.result $(STC_COV_DIR)/results.txt $(STC_COV_DIR)/data \
+                $(STC_COV_DIR)/merged.dat $(STC_COV_DIR)/case
+stc_cov_report = echo "self-test controller coverage"; \
+	$(call cov_report,stc,$(STC_COV_DIR),$(STC_COV_TESTS),stc.,$(STC_COV_LIST),$(STC_COV_EXCLUSIONS),$(STC_COV_PLAN))
+
 # Every block's builds and runs share one make call, so -j fills every core.
+# The self-test controller's runs are listed first, so that its system build
+# is not left to the end.
 coverage:
-	@mkdir -p $(COV_DIR) $(PSN_COV_DIR) $(LBIST_COV_DIR)
+	@mkdir -p $(COV_DIR) $(PSN_COV_DIR) $(LBIST_COV_DIR) $(STC_COV_DIR)
 	@rm -rf $(COV_DIR)/*.result $(COV_DIR)/results.txt $(COV_DIR)/data $(COV_DIR)/merged.dat \
 	  $(PSN_COV_DIR)/*.result $(PSN_COV_DIR)/results.txt $(PSN_COV_DIR)/data $(PSN_COV_DIR)/merged.dat \
-	  $(LBIST_COV_CLEAN)
-	@$(MAKE) --no-print-directory -k coverage-results coverage-psn-results coverage-lbist-results
+	  $(LBIST_COV_CLEAN) $(STC_COV_CLEAN)
+	@$(MAKE) --no-print-directory -k coverage-stc-results coverage-results coverage-psn-results \
+	  coverage-lbist-results
 	@status=0; \
 	echo "memory BIST coverage"; \
 	$(call cov_report,mbist,$(COV_DIR),$(COV_TESTS),,$(RTL_LIST),$(COV_EXCLUSIONS),$(COV_PLAN)); \
 	echo "scan network coverage"; \
 	$(call cov_report,psn,$(PSN_COV_DIR),$(PSN_COV_TESTS),psn.,$(PSN_COV_LIST),$(PSN_COV_EXCLUSIONS),$(PSN_COV_PLAN)); \
 	$(lbist_cov_report); \
+	$(stc_cov_report); \
 	if [ $$status -ne 0 ]; then echo "FAIL coverage"; fi; \
 	exit $$status
 
@@ -263,5 +316,16 @@ coverage-lbist:
 	@$(MAKE) --no-print-directory -k coverage-lbist-results
 	@status=0; \
 	$(lbist_cov_report); \
+	if [ $$status -ne 0 ]; then echo "FAIL coverage"; fi; \
+	exit $$status
+
+# The self-test controller's part alone
+.PHONY: coverage-stc
+coverage-stc:
+	@mkdir -p $(STC_COV_DIR)
+	@rm -rf $(STC_COV_CLEAN)
+	@$(MAKE) --no-print-directory -k coverage-stc-results
+	@status=0; \
+	$(stc_cov_report); \
 	if [ $$status -ne 0 ]; then echo "FAIL coverage"; fi; \
 	exit $$status
