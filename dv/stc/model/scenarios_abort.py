@@ -10,6 +10,11 @@ T_TEST = 200
 STEPS = [(0x1, T_TEST, 1, 0), (0x2, T_TEST, 1, 0), (0x4, T_TEST, 0, 0)]
 
 
+def _want(condition, text):
+    if not condition:
+        raise ScenarioError(text)
+
+
 def _request(sc):
     a = sc.start()
     sched = sc.block.schedules[-1]
@@ -69,6 +74,94 @@ def abort_before_first_step(sc):
     g = sc.peek(lambda probe: probe.block.sched.go is not None) - 1
     x = sc.abort(at=g + 2)
     _aborted_at(sc, sched, x, x, 1)
+    sc.finish()
+
+
+def abort_at_grant(sc):
+    """ABORT at the edge of a hold grant wins: the schedule ends there with
+    ABORTED, FIELD_RUNS does not count, no start rises and NO_GRANT stays
+    clear. A grant seen exactly at a + HOLD_WAIT loses to an ABORT there
+    as well."""
+    boot(sc)
+    table(sc, STEPS)
+    runs = sc.block.field_runs
+    a, sched = _request(sc)
+    g = sc.peek(lambda probe: probe.block.sched.go is not None) - 1
+    x = sc.abort(at=g)
+    _want(sched.go is None and sc.block.field_runs == runs and not sched.steps,
+          'grant at %d counted or started a step' % g)
+    sc.read(bk.R_COUNTS, want=runs)
+    sc.status(no_grant=0, fault_noncrit=0, missed=0)
+    _aborted_at(sc, sched, x, x, 1)
+
+    hold_wait = sc.block.hold_wait
+    sc.set_ack(0)
+    a, sched = _request(sc)
+    sc.run_to(a + hold_wait - 3)
+    sc.set_ack(1)
+    x = sc.abort(at=a + hold_wait)
+    _want(sched.go is None and not sched.missed and sc.block.field_runs == runs,
+          'grant at a + HOLD_WAIT beat the ABORT')
+    sc.set_ack(0)
+    sc.read(bk.R_COUNTS, want=runs)
+    sc.status(no_grant=0, fault_noncrit=0, missed=0)
+    _aborted_at(sc, sched, x, x, 1)
+    sc.finish()
+
+
+def abort_at_hold_end(sc):
+    """ABORT at a + HOLD_WAIT without a grant wins: no MISSED count or flag
+    for the window, NO_GRANT clear and no fault_noncrit. With PERIOD equal to
+    HOLD_WAIT a timer request falls at the same edge, and only that request
+    counts in MISSED."""
+    boot(sc)
+    sc.set_system(grant=None)
+    table(sc, [(0x1, T_TEST, 0, 0)])
+    hold_wait = sc.block.hold_wait
+    a, sched = _request(sc)
+    x = sc.abort(at=a + hold_wait)
+    _want(not sched.missed and sc.block.missed_count == 0, 'window counted at the ABORT')
+    sc.read(bk.R_COUNTS, want=0)
+    sc.status(no_grant=0, fault_noncrit=0, fault_crit=0)
+    _aborted_at(sc, sched, x, x, 0)
+
+    sc.write(bk.R_PERIOD, hold_wait)
+    sc.write_sched(periodic=1)
+    sc.until(lambda: sc.block.busy, 2 * hold_wait, 'timer request')
+    sched = sc.block.sched
+    a = sched.request
+    x = sc.abort(at=a + hold_wait)
+    _want(not sched.missed and sched.aborted and sc.block.missed_count == 1,
+          'ABORT at a timer request and the window end: MISSED %d' % sc.block.missed_count)
+    sc.write_sched(periodic=0)
+    sc.read(bk.R_COUNTS, want=1 << 16)
+    sc.status(no_grant=0, fault_noncrit=0, missed=1, aborted=1)
+    sc.clear()
+    sc.finish()
+
+
+def abort_at_request(sc):
+    """ABORT at the edge of a request finds BUSY clear and changes nothing:
+    a timer request and a START taken at the ABORT's edge both run their
+    schedule to its end."""
+    boot(sc)
+    sc.write(bk.R_PERIOD, 300)
+    sc.write_sched(periodic=1)
+    edge = sc.block.timer_next
+    sc.abort(at=edge)
+    sched = sc.block.sched
+    _want(sched.request == edge and sc.block.busy, 'timer request at the ABORT not taken')
+    sc.write_sched(periodic=0, err=1)
+    sc.wait_end()
+    _want(sched.passed and not sched.aborted, 'ABORT at the request edge acted')
+    sc.status(aborted=0, pass_=1, busy=0)
+    sc.write_sched(periodic=0, err=0)
+    sc.ctrl(bk.CTRL_START | bk.CTRL_ABORT, err=0)
+    sched = sc.block.sched
+    sc.wait_end()
+    _want(sched.passed and not sched.aborted, 'ABORT with START acted')
+    sc.read(bk.R_COUNTS, want=2)
+    sc.status(aborted=0, pass_=1)
     sc.finish()
 
 

@@ -433,17 +433,218 @@ def counts_saturate(sc):
     sc.finish()
 
 
+def _missed_window_counts_two(sc):
+    """Run to the end of the next missed window and require that its edge
+    adds two to MISSED. Returns the window's schedule."""
+    index = len(sc.block.schedules)
+    if sc.block.busy:
+        index -= 1
+    z = sc.peek(lambda probe: len(probe.block.schedules) > index and
+                probe.block.schedules[index].z is not None, 2000, 'window end') - 1
+    sc.run_to(z - 1)
+    before = sc.block.missed_count
+    sc.run_to(z)
+    sched = sc.block.schedules[index]
+    _want(sched.missed and sched.z == z, 'window at %d not missed' % sched.request)
+    _want(sc.block.missed_count == before + 2,
+          'MISSED moved from %d to %d at the window end %d' % (before, sc.block.missed_count, z))
+    return sched
+
+
 def missed_meets_timer(sc):
-    """PERIOD 1 with no grant: every window is missed at an edge at which a
-    timer request is also not taken, and MISSED counts that edge once."""
+    """No grant, with PERIOD dividing HOLD_WAIT: every window is missed at
+    an edge at which a timer request is also not taken, and MISSED counts
+    that edge two. PERIOD 5 and HOLD_WAIT 10 miss three a window, PERIOD 1
+    misses HOLD_WAIT + 1."""
     boot(sc)
     sc.set_ack(0)
     sc.write(bk.R_HOLD_WAIT, 10)
-    sc.write(bk.R_PERIOD, 1)
-    sc.write_sched(periodic=1)
-    sc.until(lambda: len(sc.block.schedules) >= 4, 200, 'three windows')
-    sc.read(bk.R_COUNTS)
+    for period, per_window in ((5, 3), (1, 11)):
+        sc.write(bk.R_PERIOD, period)
+        sc.write_sched(periodic=1)
+        first = len(sc.block.schedules)
+        sc.until(lambda: len(sc.block.schedules) > first, 200, 'first window')
+        start_count = sc.block.missed_count
+        windows = [_missed_window_counts_two(sc) for _ in range(3)]
+        _want(sc.block.missed_count == start_count + 3 * per_window,
+              'PERIOD %d: MISSED moved by %d over three windows'
+              % (period, sc.block.missed_count - start_count))
+        _want(all(w.request == windows[0].request + n * (10 + period)
+                  for n, w in enumerate(windows)), 'windows not one request apart')
+        if period == 5:
+            sc.write_at(windows[-1].z + 2, bk.R_SCHED, sc.block.sched_word() & ~(1 << 24), err=0)
+        sc.read(bk.R_COUNTS)
+        sc.status(missed=1, fault_noncrit=1)
     sc.read_results()
-    missed = [s for s in sc.block.schedules[1:] if s.missed]
-    _want(len(missed) >= 3, 'windows not missed')
+    sc.finish()
+
+
+# ----------------------------------------------------------------------------
+# STOP
+# ----------------------------------------------------------------------------
+def _timer_missed_at(sc, edge):
+    return any(t == edge and text == 'timer request missed' for t, text in sc.block.events)
+
+
+def _no_request_after(sc, count, cycles):
+    sc.idle(cycles)
+    _want(len(sc.block.schedules) == count, 'a timer request after STOP')
+
+
+def stop_period_one(sc):
+    """PERIOD 1 keeps a chain of field schedules running, so every setting
+    write meets a taken request. STOP while BUSY gets no error, clears
+    PERIODIC, and the request at its edge is still missed. STOP at the edge
+    of a taken request lets that schedule run. No request follows either
+    STOP, and a setting write is then taken."""
+    boot(sc)
+    sc.set_system(grant=2, release=6)
+    sc.write_sched(missed_ie=1)
+    _timer_on(sc, 1)
+    sc.until(lambda: len(sc.block.schedules) >= 3 and sc.block.busy, 20000, 'timer chain')
+    sc.write(bk.R_HOLD_WAIT, 30, err=1)
+    sc.ctrl(bk.CTRL_STOP, err=0)
+    x = sc.last_access
+    _want(sc.block.periodic == 0 and _timer_missed_at(sc, x), 'request at the STOP edge not missed')
+    count = len(sc.block.schedules)
+    sc.read(bk.R_SCHED)
+    sc.wait_end()
+    _no_request_after(sc, count, 40)
+    sc.write(bk.R_HOLD_WAIT, 30, err=0)
+    sc.read(bk.R_COUNTS)
+    sc.status(missed=1, write_locked=1, busy=0)
+    sc.clear()
+
+    _timer_on(sc, 1)
+    sc.until(lambda: len(sc.block.schedules) >= count + 2 and sc.block.busy, 20000, 'chain')
+    index = len(sc.block.schedules) - 1
+    z = sc.peek(lambda probe: probe.block.schedules[index].z is not None) - 1
+    sc.ctrl(bk.CTRL_STOP, at=z + 1, err=0)
+    sched = sc.block.schedules[-1]
+    _want(sched.request == z + 1 and sc.block.busy, 'request at the STOP edge not taken')
+    sc.wait_end()
+    _want(sched.passed, 'schedule taken at the STOP edge did not pass')
+    _no_request_after(sc, index + 2, 40)
+    sc.write(bk.R_PERIOD, 500, err=0)
+    sc.read(bk.R_SCHED)
+    sc.read_results()
+    sc.status(write_locked=0)
+    sc.finish()
+
+
+def stop_locked(sc):
+    """STOP while LOCKED gets pslverr, sets WRITE_LOCKED and leaves PERIODIC
+    set, and its other command bits act: CLEAR clears the other flags, ABORT
+    ends a schedule and START takes a request. STOP without the key sets
+    KEY_ERROR."""
+    boot(sc)
+    _timer_on(sc, 300)
+    sc.ctrl(bk.CTRL_LOCK, err=0)
+    sc.ctrl(bk.CTRL_STOP, err=1)
+    _want(sc.block.periodic == 1, 'STOP acted while locked')
+    sc.read(bk.R_SCHED)
+    sc.status(locked=1, write_locked=1, end=1)
+    sc.ctrl(bk.CTRL_STOP | bk.CTRL_CLEAR, err=1)
+    sc.status(locked=1, write_locked=1, end=0)
+    sc.clear()
+    sc.until(lambda: len(sc.block.schedules) >= 2 and sc.block.busy, 1000, 'timer request')
+    sc.idle(10)
+    sc.ctrl(bk.CTRL_STOP | bk.CTRL_ABORT, err=1)
+    sched = sc.block.sched
+    sc.wait_end()
+    _want(sched.aborted, 'ABORT with STOP did not act while locked')
+    sc.status(aborted=1, write_locked=1)
+    sc.clear()
+    count = len(sc.block.schedules)
+    sc.ctrl(bk.CTRL_STOP | bk.CTRL_START, err=1)
+    _want(len(sc.block.schedules) == count + 1 and sc.block.busy, 'START with STOP not taken')
+    sc.wait_end()
+    sc.status(start_ignored=0, write_locked=1, pass_=1)
+    sc.ctrl(bk.CTRL_STOP, key=False, err=1)
+    sc.status(key_error=1, fault_noncrit=1)
+    count = len(sc.block.schedules)
+    sc.until(lambda: len(sc.block.schedules) > count, 1000, 'timer request after STOP')
+    sc.wait_end()
+    sc.read(bk.R_SCHED)
+    sc.read(bk.R_COUNTS)
+    sc.finish()
+
+
+def stop_with_start(sc):
+    """START and STOP in one write: idle, the START runs and the timer
+    stops; busy, the START is ignored with pslverr and the STOP acts; at the
+    edge of a taken timer request, the two join into one schedule and the
+    timer stops after it."""
+    boot(sc)
+    _timer_on(sc, 400)
+    sc.ctrl(bk.CTRL_START | bk.CTRL_STOP, err=0)
+    sched = sc.block.sched
+    _want(sched.request == sc.last_access and sc.block.periodic == 0, 'idle START with STOP')
+    sc.wait_end()
+    _no_request_after(sc, 2, 500)
+
+    _timer_on(sc, 400)
+    sc.start()
+    sc.idle(10)
+    sc.ctrl(bk.CTRL_START | bk.CTRL_STOP, err=1)
+    _want(sc.block.periodic == 0, 'STOP with an ignored START did not act')
+    sc.status(start_ignored=1, busy=1, write_locked=0)
+    sc.wait_end()
+    _no_request_after(sc, 3, 500)
+    sc.clear()
+
+    _timer_on(sc, 300)
+    edge = sc.block.timer_next
+    missed = sc.block.missed_count
+    sc.ctrl(bk.CTRL_START | bk.CTRL_STOP, at=edge, err=0)
+    sched = sc.block.sched
+    _want(sched.request == edge and sc.block.missed_count == missed, 'START and timer did not join')
+    sc.wait_end()
+    _no_request_after(sc, 4, 400)
+    sc.read(bk.R_SCHED)
+    sc.read(bk.R_COUNTS)
+    sc.status(start_ignored=0, missed=0)
+    sc.finish()
+
+
+def stop_idle(sc):
+    """STOP while idle with PERIODIC already 0 changes nothing and gets no
+    error; a later SCHED write still starts the timer, and STOP then stops
+    it."""
+    boot(sc)
+    sched_word = sc.read(bk.R_SCHED)
+    sc.ctrl(bk.CTRL_STOP, err=0)
+    sc.read(bk.R_SCHED, want=sched_word)
+    sc.status(busy=0, write_locked=0, start_ignored=0, key_error=0, end=1)
+    e0 = _timer_on(sc, 200)
+    sc.until(lambda: len(sc.block.schedules) >= 2, 400, 'timer request')
+    _want(sc.block.schedules[-1].request == e0 + 200, 'timer not started by SCHED after STOP')
+    sc.wait_end()
+    sc.ctrl(bk.CTRL_STOP, err=0)
+    _no_request_after(sc, 2, 400)
+    sc.read(bk.R_SCHED)
+    sc.read(bk.R_COUNTS, want=1)
+    sc.finish()
+
+
+def stop_before_release(sc):
+    """TIMER row: PERIODIC resets to 1. STOP before sys_release is taken
+    without error, so no request is made or missed, and the power-on
+    schedule still runs when por_go rises."""
+    for j in range(sc.ne):
+        sc.setup_engine(j, run=30 + 3 * j)
+    sc.reset(por=0)
+    r = sc.r
+    sc.run_to(r + 100)
+    sc.ctrl(bk.CTRL_STOP, err=0)
+    sc.status(released=0, busy=0, write_locked=0)
+    sc.read(bk.R_SCHED)
+    sc.run_to(r + 700)
+    _want(not sc.block.schedules and sc.block.missed_count == 0, 'timer ran after STOP')
+    sc.set_por(1)
+    sched = sc.wait_end()
+    _want(sched.kind == 'por' and sched.passed, 'power-on schedule after STOP')
+    _no_request_after(sc, 1, 400)
+    sc.read(bk.R_COUNTS, want=0)
+    sc.status(released=1, missed=0)
     sc.finish()

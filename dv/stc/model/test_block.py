@@ -228,6 +228,56 @@ def test_stale_ack_and_missed_window():
     assert bench.block.flags['fault_noncrit'] and bench.block.missed_count == 1
 
 
+
+def test_missed_window_and_timer_request_count_two():
+    # PERIOD equal to HOLD_WAIT and no grant: the window ends at the next
+    # request, which BUSY refuses, so that edge adds two
+    bench = Bench()
+    bench.inputs.por_go = 1
+    bench.reset()
+    while not bench.block.released:
+        bench.cycle()
+    hold_wait = bench.row.hold_wait
+    assert bench.write(bk.R_PERIOD, hold_wait).pslverr == 0
+    assert bench.write(bk.R_SCHED, bench.block.sched_word() | 1 << 24).pslverr == 0
+    while not bench.block.busy:
+        bench.cycle()
+    a = bench.t
+    while bench.t < a + hold_wait - 1:
+        bench.cycle()
+    assert bench.block.missed_count == 0
+    bench.cycle()
+    assert bench.block.schedules[-1].z == a + hold_wait
+    assert bench.block.missed_count == 2 and bench.block.no_grant
+
+
+def test_stop_command():
+    bench = Bench()
+    bench.inputs.por_go = 1
+    bench.reset()
+    while not bench.block.released:
+        bench.cycle()
+    assert bench.write(bk.R_PERIOD, 50).pslverr == 0
+    assert bench.write(bk.R_SCHED, bench.block.sched_word() | 1 << 24).pslverr == 0
+    bench.inputs.ack = 1
+    while not bench.block.busy:
+        bench.cycle()
+    # busy: taken without error
+    out = bench.write(bk.R_CTRL, bk.CTRL_STOP | bk.KEYED)
+    assert out.pslverr == 0 and bench.block.periodic == 0
+    # locked: refused, WRITE_LOCKED, PERIODIC kept, CLEAR in the same write acts
+    while bench.block.busy:
+        bench.cycle()
+    assert bench.write(bk.R_SCHED, bench.block.sched_word() | 1 << 24).pslverr == 0
+    assert bench.write(bk.R_CTRL, bk.CTRL_LOCK | bk.KEYED).pslverr == 0
+    out = bench.write(bk.R_CTRL, bk.CTRL_STOP | bk.CTRL_CLEAR | bk.KEYED)
+    assert out.pslverr == 1 and bench.block.periodic == 1
+    assert bench.block.flags['write_locked'] == 1 and bench.block.flags['end'] == 0
+    # without the key: KEY_ERROR only
+    out = bench.write(bk.R_CTRL, bk.CTRL_STOP)
+    assert out.pslverr == 1 and bench.block.flags['key_error'] == 1
+    assert bench.block.periodic == 1
+
 def test_period_timer_from_reset():
     bench = Bench(config=5)
     bench.inputs.por_go = 1

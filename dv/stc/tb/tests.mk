@@ -89,6 +89,12 @@ STC_TOP_TESTS                            += abort_power_on
 STC_CONFIG_abort_power_on                := 3
 STC_TOP_TESTS                            += abort_collide
 STC_CONFIG_abort_collide                 := 3
+STC_TOP_TESTS                            += abort_at_grant
+STC_CONFIG_abort_at_grant                := 3
+STC_TOP_TESTS                            += abort_at_hold_end
+STC_CONFIG_abort_at_hold_end             := 3
+STC_TOP_TESTS                            += abort_at_request
+STC_CONFIG_abort_at_request              := 3
 
 # ----------------------------------------------------------------------------
 # Field requests, hold handshake and period timer
@@ -125,6 +131,20 @@ STC_TOP_TESTS                            += counts_saturate
 STC_CONFIG_counts_saturate               := 3
 STC_TOP_TESTS                            += missed_meets_timer
 STC_CONFIG_missed_meets_timer            := 3
+
+# ----------------------------------------------------------------------------
+# STOP
+# ----------------------------------------------------------------------------
+STC_TOP_TESTS                            += stop_period_one
+STC_CONFIG_stop_period_one               := 3
+STC_TOP_TESTS                            += stop_locked
+STC_CONFIG_stop_locked                   := 3
+STC_TOP_TESTS                            += stop_with_start
+STC_CONFIG_stop_with_start               := 3
+STC_TOP_TESTS                            += stop_idle
+STC_CONFIG_stop_idle                     := 3
+STC_TOP_TESTS                            += stop_before_release
+STC_CONFIG_stop_before_release           := 5
 
 # ----------------------------------------------------------------------------
 # Register access and LOCK

@@ -27,6 +27,7 @@ CTRL_START = 1 << 0
 CTRL_ABORT = 1 << 1
 CTRL_CLEAR = 1 << 2
 CTRL_LOCK = 1 << 3
+CTRL_STOP = 1 << 4
 KEYED = KEY << 16
 
 SCHED_RW_MASK = 0x311F00FF
@@ -438,6 +439,8 @@ class Block:
                 return 1
             if data & CTRL_START and (self.busy or not self.released):
                 return 1
+            if data & CTRL_STOP and self.locked:
+                return 1
             return 0
         if addr not in SETTING_ADDRS:
             return 1
@@ -486,19 +489,11 @@ class Block:
         sets = dict((name, 0) for name in STICKY_BITS)
 
         # access decode
-        cmd_start = cmd_abort = cmd_clear = cmd_lock = 0
+        cmd_start = cmd_abort = cmd_clear = cmd_lock = cmd_stop = 0
         write_reg = None
         if inputs.apb is not None:
             write, addr, data, strb = inputs.apb
-            if write and not out.pslverr:
-                if addr == R_CTRL:
-                    cmd_start = (data >> 0) & 1
-                    cmd_abort = (data >> 1) & 1
-                    cmd_clear = (data >> 2) & 1
-                    cmd_lock = (data >> 3) & 1
-                else:
-                    write_reg = (addr, data)
-            elif write and addr == R_CTRL and strb == 0xF:
+            if write and addr == R_CTRL and strb == 0xF:
                 if (data >> 16) != KEY:
                     sets['key_error'] = 1
                     sets['fault_noncrit'] = 1
@@ -508,9 +503,19 @@ class Block:
                     cmd_abort = (data >> 1) & 1
                     cmd_clear = (data >> 2) & 1
                     cmd_lock = (data >> 3) & 1
+                    cmd_stop = (data >> 4) & 1
+            elif write and not out.pslverr:
+                write_reg = (addr, data)
             elif write and addr in SETTING_ADDRS and strb == 0xF:
                 sets['write_locked'] = 1
                 self._log(t, 'WRITE_LOCKED at 0x%02x' % addr)
+
+        # STOP while locked is refused like a setting write, and its other
+        # command bits still act
+        if cmd_stop and self.locked:
+            cmd_stop = 0
+            sets['write_locked'] = 1
+            self._log(t, 'STOP refused, WRITE_LOCKED')
 
         start_taken = cmd_start and released and not busy
         timer_taken = timer_req and released and not busy
@@ -519,7 +524,7 @@ class Block:
             self._log(t, 'START ignored')
         if timer_req and not timer_taken:
             sets['missed'] = 1
-            self.count_missed = 1
+            self.count_missed += 1
             self._log(t, 'timer request missed')
 
         # sequencer
@@ -580,10 +585,9 @@ class Block:
                 self.cur.outcomes[j] = decided
                 self._log(t, 'engine %d %s' % (j, OUTCOME_NAMES[decided[0]]))
 
-        # A missed window and a timer request not taken at one edge add one,
-        # as the sequencer's count_missed is a single pulse.
+        # a missed window and a timer request not taken at one edge count two
         if self.count_missed:
-            self.missed_count = min(self.missed_count + 1, 0xFFFF)
+            self.missed_count = min(self.missed_count + self.count_missed, 0xFFFF)
             self.count_missed = 0
 
         # sticky flags, CLEAR and LOCK
@@ -592,6 +596,12 @@ class Block:
             self.flags[name] = cleared | sets[name]
         if cmd_lock:
             self.locked = 1
+
+        # The timer request of this edge was made above, and none follows.
+        if cmd_stop:
+            self.periodic = 0
+            self.timer_next = None
+            self._log(t, 'STOP clears PERIODIC')
 
         # setting writes
         if write_reg is not None:
@@ -645,7 +655,7 @@ class Block:
                 return
             if t == self.hold_end:
                 self.no_grant = 1
-                self.count_missed = 1
+                self.count_missed += 1
                 late['missed'] = 1
                 late['fault_noncrit'] = 1
                 sched.missed = 1
