@@ -125,8 +125,24 @@ module ast_stc_regs_cov (
   // ==========================================================================
   // Period timer switch
   // ==========================================================================
+  logic stop_write;
+
+  assign stop_write = ctrl_write && keyed && pwdata[AST_STC_CTRL_STOP];
+
   cov_periodic_set :
   cover property (disable iff (!rst_n) periodic_set);
+
+  cov_stop :
+  cover property (disable iff (!rst_n) stop_write && periodic && !locked_q);
+
+  cov_stop_busy :
+  cover property (disable iff (!rst_n) stop_write && periodic && !locked_q && busy);
+
+  cov_stop_locked :
+  cover property (disable iff (!rst_n) stop_write && locked_q && pslverr);
+
+  cov_stop_timer :
+  cover property (disable iff (!rst_n) stop_write && !locked_q && timer_taken);
 
   cov_periodic_clear :
   cover property (disable iff (!rst_n)
