@@ -150,7 +150,7 @@ module ast_stc #(
   wire [NE*OUTCOME_W-1:0] outcomes;
   wire [NE-1:0] hung;
   wire count_run;
-  wire count_missed;
+  wire [1:0] count_missed;
 
   ast_stc_regs #(
       .NE           (NE),

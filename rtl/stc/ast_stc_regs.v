@@ -179,7 +179,7 @@ module ast_stc_regs (
 
   // counter pulses
   input wire count_run;
-  input wire count_missed;
+  input wire [1:0] count_missed;
 
   // ==========================================================================
   // Decode
@@ -395,17 +395,31 @@ module ast_stc_regs (
   // ==========================================================================
   // Counters
   // ==========================================================================
+  // The count pulses come late from the APB decode, so they are held one
+  // cycle and added at the next edge. COUNTS reads the sums, so a count
+  // still shows from the edge of its pulse.
   reg [COUNT_W-1:0] runs_q;
   reg [COUNT_W-1:0] missed_q;
+  reg run_held_q;
+  reg [1:0] missed_held_q;
+
+  wire [COUNT_W:0] runs_sum = {1'b0, runs_q} + {{COUNT_W{1'b0}}, run_held_q};
+  wire [COUNT_W:0] missed_sum = {1'b0, missed_q} + {{(COUNT_W - 1) {1'b0}}, missed_held_q};
+  wire [COUNT_W-1:0] runs_now = runs_sum[COUNT_W] ? COUNT_MAX : runs_sum[COUNT_W-1:0];
+  wire [COUNT_W-1:0] missed_now = missed_sum[COUNT_W] ? COUNT_MAX : missed_sum[COUNT_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) runs_q <= {COUNT_W{1'b0}};
-    else if (count_run && (runs_q != COUNT_MAX)) runs_q <= runs_q + 1'b1;
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) missed_q <= {COUNT_W{1'b0}};
-    else if (count_missed && (missed_q != COUNT_MAX)) missed_q <= missed_q + 1'b1;
+    if (!rst_n) begin
+      runs_q        <= {COUNT_W{1'b0}};
+      missed_q      <= {COUNT_W{1'b0}};
+      run_held_q    <= 1'b0;
+      missed_held_q <= 2'd0;
+    end else begin
+      runs_q        <= runs_now;
+      missed_q      <= missed_now;
+      run_held_q    <= count_run;
+      missed_held_q <= count_missed;
+    end
   end
 
   // ==========================================================================
@@ -469,7 +483,7 @@ module ast_stc_regs (
   endgenerate
 
   wire [REG_W-1:0] hung_word = {{(REG_W - AST_STC_MAX_NE) {1'b0}}, hung_pad};
-  wire [REG_W-1:0] counts_word = {missed_q, runs_q};
+  wire [REG_W-1:0] counts_word = {missed_now, runs_now};
   wire [REG_W-1:0] period_word = period_q;
   wire [REG_W-1:0] hold_wait_word = {{(REG_W - AST_STC_HOLD_W) {1'b0}}, hold_wait_q};
 

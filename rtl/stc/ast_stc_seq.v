@@ -139,7 +139,7 @@ module ast_stc_seq (
   output reg missed_flag;
   output reg [RESULTS_W-1:0] results;
   output wire count_run;
-  output wire count_missed;
+  output wire [1:0] count_missed;
 
   // system pins
   output reg sys_hold_req;
@@ -240,10 +240,13 @@ module ast_stc_seq (
   wire hold_rise = hold_phase & ~sys_hold_req & ~ack_seen & ~hold_expire;
   wire grant = hold_phase & sys_hold_req & ack_seen & ~abort_hit;
   wire window_missed = hold_phase & hold_expire & ~grant & ~abort_hit;
+  wire timer_missed = timer_req & ~can_take;
 
   assign hold_start = field_accept;
   assign count_run = grant;
-  assign count_missed = window_missed | (timer_req & ~can_take);
+
+  // a missed window and a timer request not taken at one edge count two
+  assign count_missed = {window_missed & timer_missed, window_missed ^ timer_missed};
 
   // ==========================================================================
   // Step entry and result
@@ -460,7 +463,7 @@ module ast_stc_seq (
   // ==========================================================================
   // A flag set at the edge of a CLEAR stays set.
   wire end_flag_d = end_set | (end_flag & ~cmd_clear);
-  wire missed_flag_d = count_missed | (missed_flag & ~cmd_clear);
+  wire missed_flag_d = window_missed | timer_missed | (missed_flag & ~cmd_clear);
   wire ack_drop_d = (granted_q & ~ack_seen) | (ack_drop_q & ~cmd_clear);
   wire fault_crit_d = crit_set | (fault_crit & ~cmd_clear);
   wire fault_noncrit_d = noncrit_set | (fault_noncrit & ~cmd_clear);
