@@ -242,6 +242,9 @@ module ast_stc_regs (
   wire start_write = ctrl_keyed & pwdata[AST_STC_CTRL_START];
   wire start_ignored = start_write & ~start_taken;
   wire lock_write = ctrl_keyed & pwdata[AST_STC_CTRL_LOCK];
+  wire stop_write = ctrl_keyed & pwdata[AST_STC_CTRL_STOP];
+  wire stop_refused = stop_write & locked_q;
+  wire stop_taken = stop_write & ~locked_q;
 
   // The sequencer reads the table during a schedule, and a timer request
   // taken at this edge checks the settings held before it.
@@ -273,17 +276,22 @@ module ast_stc_regs (
       field_first_q <= RST_SCHED[AST_STC_SCHED_FIELD_FIRST_LSB+:STEP_W];
       field_last_q  <= RST_SCHED[AST_STC_SCHED_FIELD_LAST_LSB+:STEP_W];
       shift_q       <= RST_SHIFT;
-      periodic_q    <= RST_SCHED[AST_STC_SCHED_PERIODIC];
       end_ie_q      <= RST_SCHED[AST_STC_SCHED_END_IE];
       missed_ie_q   <= RST_SCHED[AST_STC_SCHED_MISSED_IE];
     end else if (write_sched) begin
       field_first_q <= pwdata[AST_STC_SCHED_FIELD_FIRST_LSB+:STEP_W];
       field_last_q  <= pwdata[AST_STC_SCHED_FIELD_LAST_LSB+:STEP_W];
       shift_q       <= write_shift;
-      periodic_q    <= pwdata[AST_STC_SCHED_PERIODIC];
       end_ie_q      <= pwdata[AST_STC_SCHED_END_IE];
       missed_ie_q   <= pwdata[AST_STC_SCHED_MISSED_IE];
     end
+  end
+
+  // STOP is a CTRL write, so it never meets a SCHED write.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) periodic_q <= RST_SCHED[AST_STC_SCHED_PERIODIC];
+    else if (write_sched) periodic_q <= pwdata[AST_STC_SCHED_PERIODIC];
+    else if (stop_taken) periodic_q <= 1'b0;
   end
 
   reg [AST_STC_PERIOD_W-1:0] period_q;
@@ -387,7 +395,7 @@ module ast_stc_regs (
       key_error_q     <= 1'b0;
     end else begin
       start_ignored_q <= (start_ignored_q & ~cmd_clear) | start_ignored;
-      write_locked_q  <= (write_locked_q & ~cmd_clear) | write_locked;
+      write_locked_q  <= (write_locked_q & ~cmd_clear) | write_locked | stop_refused;
       key_error_q     <= (key_error_q & ~cmd_clear) | ctrl_unkeyed;
     end
   end
@@ -518,7 +526,7 @@ module ast_stc_regs (
   // ==========================================================================
   assign prdata = {REG_W{read}} & read_data;
   assign pslverr = write_bad_addr | write_bad_strobe | ctrl_unkeyed | write_locked |
-      start_ignored | read_bad_addr;
+      start_ignored | stop_refused | read_bad_addr;
 
   assign field_first = field_first_q;
   assign field_last = field_last_q;
