@@ -418,7 +418,8 @@ def minimal_field(sc):
 
 def counts_saturate(sc):
     """MISSED stops at 0xFFFF: PERIOD 1 during a schedule of more than
-    65,535 cycles misses a request at every edge."""
+    65,535 cycles misses a request at every edge. Windows missed later with
+    no grant add two at the limit, and MISSED stays there."""
     boot(sc)
     sc.write_step(5, 0x1, 4095)
     sc.write(bk.R_PERIOD, 1)
@@ -430,6 +431,12 @@ def counts_saturate(sc):
     sc.wait_end(100000)
     sc.read(bk.R_COUNTS)
     sc.read_results()
+    sc.set_ack(0)
+    count = len(sc.block.schedules)
+    sc.until(lambda: len(sc.block.schedules) >= count + 3, 400, 'windows without a grant')
+    _want(all(s.missed for s in sc.block.schedules[count:-1]), 'windows not missed')
+    _want(sc.block.missed_count == 0xFFFF, 'MISSED left its limit')
+    sc.read(bk.R_COUNTS)
     sc.finish()
 
 
