@@ -542,8 +542,9 @@ def stop_period_one(sc):
 def stop_locked(sc):
     """STOP while LOCKED gets pslverr, sets WRITE_LOCKED and leaves PERIODIC
     set, and its other command bits act: CLEAR clears the other flags, ABORT
-    ends a schedule and START takes a request. STOP without the key sets
-    KEY_ERROR."""
+    ends a schedule and START takes a request. With a START that is not
+    taken, both START_IGNORED and WRITE_LOCKED set. STOP without the key
+    sets KEY_ERROR."""
     boot(sc)
     _timer_on(sc, 300)
     sc.ctrl(bk.CTRL_LOCK, err=0)
@@ -555,7 +556,10 @@ def stop_locked(sc):
     sc.status(locked=1, write_locked=1, end=0)
     sc.clear()
     sc.until(lambda: len(sc.block.schedules) >= 2 and sc.block.busy, 1000, 'timer request')
-    sc.idle(10)
+    sc.ctrl(bk.CTRL_STOP | bk.CTRL_START, err=1)
+    sc.status(start_ignored=1, write_locked=1, busy=1)
+    sc.clear()
+    sc.idle(4)
     sc.ctrl(bk.CTRL_STOP | bk.CTRL_ABORT, err=1)
     sched = sc.block.sched
     sc.wait_end()
@@ -581,7 +585,7 @@ def stop_with_start(sc):
     """START and STOP in one write: idle, the START runs and the timer
     stops; busy, the START is ignored with pslverr and the STOP acts; at the
     edge of a taken timer request, the two join into one schedule and the
-    timer stops after it."""
+    timer stops after it. STOP written with LOCK is taken."""
     boot(sc)
     _timer_on(sc, 400)
     sc.ctrl(bk.CTRL_START | bk.CTRL_STOP, err=0)
@@ -611,6 +615,14 @@ def stop_with_start(sc):
     sc.read(bk.R_SCHED)
     sc.read(bk.R_COUNTS)
     sc.status(start_ignored=0, missed=0)
+
+    # LOCK written with STOP acts from the edge, so the STOP is taken
+    _timer_on(sc, 300)
+    sc.ctrl(bk.CTRL_LOCK | bk.CTRL_STOP, err=0)
+    _want(sc.block.periodic == 0 and sc.block.locked, 'STOP with LOCK refused')
+    _no_request_after(sc, 4, 400)
+    sc.read(bk.R_SCHED)
+    sc.status(locked=1, write_locked=0)
     sc.finish()
 
 
