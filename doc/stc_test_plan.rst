@@ -286,6 +286,17 @@ content.
    * - prod_field
      - PROD
      - a field schedule on the production row, SHIFT 10
+   * - abort_at_grant, abort_at_hold_end, abort_at_request
+     - TEST
+     - ABORT at the grant edge, at a + HOLD_WAIT without a grant, and at the
+       request edge
+   * - stop_period_one, stop_locked, stop_with_start, stop_idle
+     - TEST
+     - STOP while BUSY at PERIOD 1, while LOCKED, with START in one write
+       and at a taken timer request, and while idle
+   * - stop_before_release
+     - TIMER
+     - STOP before ``sys_release`` with PERIODIC set from reset
    * - timer_from_reset
      - TIMER
      - requests at r + 1 + n x PERIOD from the reset release, missed
@@ -369,13 +380,18 @@ Cover points
 ============
 
 The features that the tests must reach are cover properties, each labelled
-``cov_<name>``, in cover modules bound to the engine port, the sequencer
-and the access unit. They read the units' ports of the interface
-specification only, and keep the history they need in flops of their own.
-A label counts the hits of every instance, so a point of the engine port is
-met when any port hits it. The reset labels are sampled at the first edge
-with ``rst_n`` low, against the phase of the cycle before, in flops that
-start at 0 and are not reset.
+``cov_<name>``, in the cover modules of ``dv/stc/cov``, bound to the engine
+port, the sequencer and the access unit. They read the units' ports of the
+interface specification only, and keep the history they need in flops of
+their own. A label counts the hits of every instance, so a point of the
+engine port is met when any port hits it. The reset labels are sampled at
+the first edge with ``rst_n`` low, against the phase of the cycle before,
+in flops that start at 0 and are not reset. ``make coverage-stc`` fails
+while a label of the tables below is unhit.
+
+In the per-test data of the last ``make coverage-stc`` run every label was
+hit by at least one directed test. The random tests between them hit every label except
+cov_stop_locked, because LOCK and STOP rarely meet in one of their runs.
 
 Engine port
 -----------
@@ -386,32 +402,54 @@ falls or, for HUNG and BUSY, at the start edge itself. ``seen``, ``hung``
 and ``done_seen`` in the cycle of an edge are SEEN, HUNG and D at that
 edge. The module delays ``eng_pass`` by two flops to get P.
 
-The following table gives each label and what hits it.
+The following table gives each label, what hits it and top-level tests
+that hit it in that run.
 
-=========================  ===================================================
-Cover point                Hit when
-=========================  ===================================================
-cov_eng_pass               ``running`` falls with outcome PASS
-cov_eng_fail               ``running`` falls with outcome FAIL
-cov_eng_busy               a step starts with ``seen`` high, ``done_seen`` low
-                           and ``hung`` low
-cov_eng_hung               a step starts with ``hung`` high
-cov_eng_accept_unseen      a step starts with ``seen``, ``done_seen`` and
-                           ``hung`` low (rule 3)
-cov_eng_refused_high       REFUSED with ``done_seen`` high through the window
-cov_eng_refused_pulse      REFUSED after ``done_seen`` was low in the window
-cov_eng_accept_last        accepted with ``done_seen`` low at s + ACCEPT and
-                           high at s + ACCEPT - 1
-cov_eng_timeout_hung       TIMEOUT at ``expire`` with ``hung`` rising
-cov_eng_timeout_done       TIMEOUT at ``expire`` with ``done_seen`` high, so
-                           ``hung`` stays low
-cov_eng_timeout_rule5      TIMEOUT at an ``expire`` edge that follows the
-                           edge of a seen rise of D (rule 5 at s + T)
-cov_eng_hung_clear         ``hung`` falls
-cov_eng_pass_late          PASS with P low at the seen rise and high one edge
-                           later
-cov_eng_reuse_g            ``eng_start`` rises exactly G cycles after it fell
-=========================  ===================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Cover point
+     - What it hits
+     - Tests
+   * - cov_eng_pass, cov_eng_fail
+     - ``running`` falls with outcome PASS, and with FAIL
+     - outcome_fail
+   * - cov_eng_busy
+     - a step starts with ``seen`` high, ``done_seen`` low and ``hung`` low
+     - outcome_busy, sr1_busy_own_run
+   * - cov_eng_hung
+     - a step starts with ``hung`` high
+     - hung_later_step, hung_read
+   * - cov_eng_accept_unseen
+     - a step starts with ``seen``, ``done_seen`` and ``hung`` low (rule 3)
+     - por_test, reset_engine_running
+   * - cov_eng_refused_high
+     - REFUSED with ``done_seen`` high through the accept window
+     - outcome_refused_high
+   * - cov_eng_refused_pulse
+     - REFUSED after ``done_seen`` was low in the window
+     - outcome_refused_pulse, wide_outcomes
+   * - cov_eng_accept_last
+     - accepted with ``done_seen`` low at s + ACCEPT and high at s + ACCEPT
+       - 1
+     - sr1_accept_window
+   * - cov_eng_timeout_hung
+     - TIMEOUT at ``expire`` with ``hung`` rising
+     - outcome_timeout, timeout_edge
+   * - cov_eng_timeout_done
+     - TIMEOUT at ``expire`` with ``done_seen`` high, so ``hung`` stays low
+     - timeout_edge
+   * - cov_eng_timeout_rule5
+     - TIMEOUT at an ``expire`` edge that follows a seen rise of D (rule 5
+       at s + T)
+     - timeout_edge
+   * - cov_eng_hung_clear
+     - ``hung`` falls
+     - hung_later_step, sr1_stale_timeout
+   * - cov_eng_pass_late
+     - PASS with P low at the seen rise and high one edge later
+     - outcome_pass_late
 
 Sequencer
 ---------
@@ -423,56 +461,84 @@ step start s and the last step end f from ``hold_start``, ``count_run``,
 ``eng_go`` and ``eng_running``. The field range and step flags are the
 settings inputs, which cannot change while BUSY is set.
 
-The following table gives each label and what hits it.
+The following table gives each label, what hits it and top-level tests
+that hit it in that run.
 
-=========================  ===================================================
-Cover point                Hit when
-=========================  ===================================================
-cov_end_por_pass           a power-on schedule ends with PASS
-cov_end_por_fail           a power-on schedule ends without PASS and not
-                           aborted
-cov_end_por_abort          a power-on schedule ends aborted
-cov_end_field_pass         a field schedule ends with PASS
-cov_end_field_fail         a field schedule whose steps all ran ends
-                           without PASS
-cov_end_sof                a schedule ends after a step ran, not aborted,
-                           with the last step of its range NOT_RUN
-cov_end_missed             a field schedule ends with NO_GRANT
-cov_end_abort_hold         an ABORT ends a field schedule before its grant
-cov_end_abort_gap          an ABORT ends a schedule between f and the next s
-cov_end_abort_start        an ABORT at the edge at which a step would start
-cov_end_abort_running      an ABORT while ``eng_running`` is not 0
-cov_end_abort_step_end     an ABORT at a step's end edge f
-cov_crit_left_sof          ``fault_crit`` rises at z of a stop-on-fail end
-                           with a critical step NOT_RUN
-cov_crit_left_abort        the same at z of an aborted schedule
-cov_req_start              ``start_taken`` without ``timer_req``
-cov_req_timer              ``timer_taken`` without ``cmd_start``
-cov_req_join               ``start_taken`` and ``timer_taken`` at one edge
-cov_start_busy             ``cmd_start`` not taken while BUSY
-cov_start_unreleased       ``cmd_start`` not taken before the release
-cov_timer_busy             ``timer_req`` not taken while BUSY
-cov_timer_unreleased       ``timer_req`` not taken before the release
-cov_start_abort_idle       ``cmd_start`` and ``cmd_abort`` at one edge, taken
-cov_start_abort_busy       ``cmd_start`` and ``cmd_abort`` at one edge, BUSY
-cov_stale_ack              a request taken with ``ack_seen`` high, and
-                           ``sys_hold_req`` rising later
-cov_grant_at_expire        ``count_run`` at the edge of ``hold_expire``
-cov_ack_drop               ACK_DROP rises
-cov_clear_meets_set        ``cmd_clear`` at an edge at which a fault output
-                           or sticky flag of the sequencer rises
-cov_refuse_range,          REFUSED rises with CAUSE 1, 2, 3 and 4
-cov_refuse_no_engine,
-cov_refuse_short,
-cov_refuse_no_wait
-cov_refuse_several         a refused request that breaks a higher cause too
-cov_irq_end,               ``irq`` rises from END and from MISSED
-cov_irq_missed
-cov_reset_hold,            ``rst_n`` low in the hold wait, in a step, between
-cov_reset_step,            steps, and idle after the release
-cov_reset_gap,
-cov_reset_released
-=========================  ===================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Cover point
+     - What it hits
+     - Tests
+   * - cov_end_por_pass, cov_end_por_fail, cov_end_por_abort
+     - a power-on schedule ends with PASS, without PASS and not aborted,
+       and aborted
+     - por_test, por_sof_fail, abort_power_on
+   * - cov_end_field_pass, cov_end_field_fail
+     - a field schedule whose steps all ran ends with and without PASS
+     - start_keyed, outcome_fail
+   * - cov_end_sof
+     - a schedule ends after a step ran, not aborted, with the last step of
+       its range NOT_RUN
+     - sof_stop, por_sof_fail
+   * - cov_end_missed
+     - a field schedule ends with NO_GRANT
+     - hold_not_granted
+   * - cov_end_abort_hold, cov_end_abort_gap, cov_end_abort_start,
+       cov_end_abort_running, cov_end_abort_step_end
+     - an ABORT ends a field schedule before its grant, between a step end
+       f and the next start, at the edge at which a step would start, while
+       ``eng_running`` is not 0, and at a step end edge f
+     - abort_hold_wait, abort_between_steps, abort_start_edge,
+       abort_running, abort_end_edge
+   * - cov_crit_left_sof, cov_crit_left_abort
+     - ``fault_crit`` rises at z of a stop-on-fail end, and of an aborted
+       schedule, with a critical step NOT_RUN
+     - sof_stop, abort_power_on, abort_hold_wait
+   * - cov_req_start, cov_req_timer, cov_req_join
+     - ``start_taken`` alone, ``timer_taken`` alone, and both at one edge
+     - start_keyed, timer_period_large, start_meets_timer
+   * - cov_start_busy, cov_start_unreleased
+     - ``cmd_start`` not taken while BUSY, and before the release
+     - start_while_busy, start_before_release
+   * - cov_timer_busy, cov_timer_unreleased
+     - ``timer_req`` not taken while BUSY, and before the release
+     - timer_while_busy, timer_from_reset
+   * - cov_start_abort_idle, cov_start_abort_busy
+     - ``cmd_start`` and ``cmd_abort`` at one edge, taken, and while BUSY
+     - abort_collide
+   * - cov_stale_ack
+     - a request taken with ``ack_seen`` high, and ``sys_hold_req`` rising
+       later
+     - hold_stale_ack, timer_period_one
+   * - cov_grant_at_expire
+     - ``count_run`` at the edge of ``hold_expire``
+     - hold_not_granted
+   * - cov_ack_drop
+     - ACK_DROP rises
+     - hold_ack_drop
+   * - cov_clear_meets_set
+     - ``cmd_clear`` at an edge at which a fault output or sticky flag of
+       the sequencer rises
+     - clear_meets_fault
+   * - cov_refuse_range, cov_refuse_no_engine, cov_refuse_short,
+       cov_refuse_no_wait
+     - REFUSED rises with CAUSE 1, 2, 3 and 4
+     - refusal_causes
+   * - cov_refuse_several
+     - a refused request that breaks a higher cause too
+     - refusal_causes
+   * - cov_irq_end, cov_irq_missed
+     - ``irq`` rises from END and from MISSED
+     - irq_enables, timer_while_busy
+   * - cov_eng_reuse_g
+     - an engine started again exactly G cycles after its start fell (SR5)
+     - sr5_shared_engine, sr5_slow_engine
+   * - cov_reset_hold, cov_reset_step, cov_reset_gap, cov_reset_released
+     - ``rst_n`` low in the hold wait, in a step, between steps, and idle
+       after the release
+     - reset_phases
 
 Access unit
 -----------
@@ -480,26 +546,49 @@ Access unit
 The cover module of ``ast_stc_regs`` decodes the APB inputs in the access
 cycle and keeps its own LOCKED flag from the LOCK commands it sees.
 
-The following table gives each label and what hits it.
+The following table gives each label, what hits it and top-level tests
+that hit it in that run.
 
-=========================  ===================================================
-Cover point                Hit when
-=========================  ===================================================
-cov_lock                   a keyed LOCK
-cov_write_locked           a full-strobe setting write with ``pslverr`` while
-                           locked
-cov_write_busy             the same while ``busy``
-cov_write_unreleased       the same while ``released`` is low
-cov_write_timer            the same at an edge with ``timer_taken``
-cov_write_strobe           a write with ``pstrb`` other than 4'b1111
-cov_write_read_only        a write to a read-only register
-cov_write_unmapped         an access to an address outside the map
-cov_key_error              ``key_error``
-cov_command_empty          a keyed CTRL write with no command bit
-cov_abort_idle             a keyed ABORT while ``busy`` is low
-cov_periodic_set           ``periodic_set``
-cov_periodic_clear         a SCHED write that clears PERIODIC from 1
-=========================  ===================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Cover point
+     - What it hits
+     - Tests
+   * - cov_lock
+     - a keyed LOCK
+     - lock_writes
+   * - cov_write_locked, cov_write_busy, cov_write_unreleased,
+       cov_write_timer
+     - a full-strobe setting write with ``pslverr`` while locked, while
+       ``busy``, while ``released`` is low, and at an edge with
+       ``timer_taken``
+     - lock_writes, start_before_release, timer_meets_write
+   * - cov_write_strobe, cov_write_read_only, cov_write_unmapped
+     - a write with ``pstrb`` other than 4'b1111, a write to a read-only
+       register, an access outside the map
+     - access_map
+   * - cov_key_error
+     - ``key_error``
+     - start_keyed
+   * - cov_command_empty, cov_abort_idle
+     - a keyed CTRL write with no command bit, and a keyed ABORT while
+       ``busy`` is low
+     - abort_collide
+   * - cov_periodic_set, cov_periodic_clear
+     - ``periodic_set``, and a SCHED write that clears PERIODIC from 1
+     - timer_period_large
+   * - cov_stop, cov_stop_busy
+     - a keyed STOP with PERIODIC set, not locked, and the same while
+       ``busy``
+     - stop_period_one, stop_with_start
+   * - cov_stop_locked
+     - a keyed STOP with ``pslverr`` while locked
+     - stop_locked
+   * - cov_stop_timer
+     - a keyed STOP at an edge with ``timer_taken``
+     - stop_with_start
 
 Checkers and proofs
 ===================
