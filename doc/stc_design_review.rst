@@ -68,7 +68,8 @@ The findings are listed below.
      - stc.top.hold_stale_ack (acknowledge falling 30 cycles after the
        request), stc.top.timer_period_one (a request at every edge), the
        random tests, and ``a_req_after_ack_low`` and
-       ``a_field_start_after_grant`` of the pin checker
+       ``a_field_start_after_grant`` of the pin checker in every top-level
+       test
    * - SR3
      - A non-critical stop-on-fail step fails ahead of a critical step, or
        ABORT ends the power-on schedule after its first step. The critical

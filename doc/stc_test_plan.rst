@@ -40,9 +40,10 @@ whose expected outcome differs from the model's fails to generate. The
 model has its own pytest suite (``stc.model.pytest``), which also checks the
 formula on random step tables and engine times.
 
-The bound checkers of ``dv/stc/sva`` run in the system test, which drives
-Astoria-MBIST and Astoria-LBIST from the block through their own pins. The
-proofs of ``dv/formal/stc_*`` run in ``make formal``.
+The bound checkers of ``dv/stc/sva`` run in every top-level test and in
+the system test, which drives Astoria-MBIST and Astoria-LBIST from the
+block through their own pins. The proofs of ``dv/formal/stc_*`` run in
+``make formal``.
 
 Testbench
 =========
@@ -596,9 +597,9 @@ Checkers and proofs
 The bound checkers of ``dv/stc/sva`` read the ports of the interface
 specification only. ``ast_stc_pins_chk`` is bound to ``ast_stc``,
 ``ast_stc_seq_chk`` to the sequencer, ``ast_stc_engine_chk`` to every engine
-port and ``ast_stc_timer_chk`` to the timers. They run in every test whose
-file list includes ``dv/stc/sva/sva.f``, and the simulator fails such a test
-on any failed assertion.
+port and ``ast_stc_timer_chk`` to the timers. They run in every top-level
+test and in the system test, and the simulator fails a test on any failed
+assertion.
 
 The following table gives the rules that the checkers assert.
 
