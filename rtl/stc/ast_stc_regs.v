@@ -228,17 +228,16 @@ module ast_stc_regs (
   reg locked_q;
 
   // The first matching case decides, so a write refused for its address or
-  // strobes sets no flag.
+  // strobes sets no flag. write_clean leaves the address to each user, so
+  // that the late write enables do not wait for the map selects.
   wire write_bad_addr = write & ~sel_writable;
   wire write_bad_strobe = write & sel_writable & ~full_strobe;
-  wire write_clean = write & sel_writable & full_strobe;
+  wire write_clean = write & full_strobe;
   wire read_bad_addr = read & ~sel_mapped;
 
   // CTRL
-  // The commands reach the sequencer's late paths, so their decode compares
-  // the whole address at once instead of going through the map selects.
   wire key_match = (pwdata[AST_STC_CTRL_KEY_LSB+:KEY_W] == AST_STC_KEY);
-  wire ctrl_write = psel & penable & pwrite & bus_ready & full_strobe & (paddr == AST_STC_R_CTRL);
+  wire ctrl_write = write_clean & (paddr == AST_STC_R_CTRL);
   wire ctrl_keyed = ctrl_write & key_match;
   wire ctrl_unkeyed = ctrl_write & ~key_match;
   wire start_write = ctrl_keyed & pwdata[AST_STC_CTRL_START];
@@ -252,7 +251,7 @@ module ast_stc_regs (
   // taken at this edge checks the settings held before it.
   wire setting_blocked = locked_q | busy | ~released | timer_taken;
   wire write_locked = write_clean & sel_setting & setting_blocked;
-  wire setting_ok = write & full_strobe & ~setting_blocked;
+  wire setting_ok = write_clean & ~setting_blocked;
 
   wire write_sched = setting_ok & sel_sched;
   wire write_period = setting_ok & sel_period;
