@@ -377,7 +377,10 @@ several apply, the first in this list decides, and only its flag is set.
 A keyed CTRL write with START at an edge at which the START is not taken
 gets ``pslverr`` and sets START_IGNORED. A keyed CTRL write with STOP while
 LOCKED is set gets ``pslverr`` and sets WRITE_LOCKED, and PERIODIC stays
-set. In both cases the other command bits still act. STOP is not refused
+set. In both cases the other command bits still act, and a write that is
+refused for both START and STOP sets START_IGNORED and WRITE_LOCKED with
+one ``pslverr``. LOCKED is taken as it was before the access edge, so a
+STOP written together with LOCK acts. STOP is not refused
 while BUSY is set or before release, so software can always end periodic
 field tests, however short PERIOD is. A timer request at the edge of a STOP
 is still made, and none after it.
@@ -637,7 +640,7 @@ START and ABORT in one write, busy              START_IGNORED, the ABORT acts
 ABORT at the start edge of a step               no start rises, the schedule ends at that edge
 ABORT at the end edge of a step                 the result is written, the schedule ends there
 ABORT during the hold wait                      ends at x, ``sys_hold_req`` falls, no MISSED
-ABORT at a + HOLD_WAIT without a grant          the ABORT wins: ABORTED, no MISSED, no fault
+ABORT at a + HOLD_WAIT without a grant          the ABORT wins: ABORTED, no MISSED, no fault for the window
 Grant seen at a + HOLD_WAIT                     the grant wins
 Outcome of rule 5 at s + T                      TIMEOUT
 CLEAR and a fault or flag set at one edge       the fault or flag stays set
