@@ -123,6 +123,7 @@ include dv/cov/coverage.mk
 include dv/psn/psn.mk
 include dv/lbist/lbist.mk
 include dv/stc/stc.mk
+include dv/stc/mutants/mutants.mk
 
 ALL_TESTS := $(UNIT_DIRS:%=unit.%) $(TOP_TESTS:%=top.%) $(CASE_NAMES:%=case.%) \
              model.pytest model.ca_rules model.misr_poly model.regs_header
