@@ -650,9 +650,9 @@ Setting write while LOCKED, BUSY or unreleased  ``pslverr``, WRITE_LOCKED
 Reset
 =====
 
-``rst_n`` low clears every register of the block at once, in every phase:
-every ``eng_start``, ``sys_hold_req``, ``done``, ``pass``, ``irq`` and both
-fault outputs fall, ``sys_release`` falls, the schedule is dropped, the
+``rst_n`` low puts every register of the block at its reset value at once,
+in every phase: every ``eng_start``, ``sys_hold_req``, ``done``, ``pass``,
+``irq`` and both fault outputs fall, ``sys_release`` falls, the schedule is dropped, the
 settings take the row's values, the sticky flags and counters clear, every
 engine port forgets SEEN and HUNG, and every OUTCOME reads NONE. ``pready``
 is low, so no APB transfer completes. The power-on schedule runs again when

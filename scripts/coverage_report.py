@@ -50,6 +50,7 @@ BLOCKS = {
     "mbist": ("shipped RTL", False),
     "psn": ("scan network RTL", True),
     "lbist": ("logic BIST RTL", True),
+    "stc": ("self-test controller RTL", True),
 }
 
 LABEL = re.compile(r"\bcov_[a-z0-9_]+\b")
