@@ -317,16 +317,21 @@ be idle and reads every register. Every pin is compared in every cycle, and
 the model checks every schedule that runs its steps against the
 schedule-length formula.
 
-=================  ======  ======  ==========================================
-Test               Row     Cycles  Seed
-=================  ======  ======  ==========================================
-random_test_1      TEST    60,000  1
-random_test_2      TEST    60,000  2
-random_test_3      TEST    60,000  3
-random_slow_1      SLOW    60,000  1, engine 0 at one eighth of ``clk``
-random_wide_1      WIDE    50,000  1, sixteen engines
-random_timer_1     TIMER   40,000  1, the period timer on from reset
-=================  ======  ======  ==========================================
+=================  =======  ======  =====================================
+Test               Row      Cycles  Seed, row feature
+=================  =======  ======  =====================================
+random_test_1      TEST     60,000  1
+random_test_2      TEST     60,000  2
+random_test_3      TEST     60,000  3
+random_slow_1      SLOW     60,000  1, engine 0 at one eighth of ``clk``
+random_wide_1      WIDE     50,000  1, sixteen engines
+random_timer_1     TIMER    40,000  1, the period timer on from reset
+random_minimal_1   MINIMAL  40,000  1, one engine
+=================  =======  ======  =====================================
+
+The production row has no random test. Its power-on steps time out only
+after 716,800 cycles or more, and an engine that refuses a start while its
+``done`` is still low from its reset is taken as running until then.
 
 Every engine has a queued program for each of its first 400 start rises.
 About 84 % of the programs accept the run, with runs from 1 to 1,200

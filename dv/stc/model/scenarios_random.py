@@ -13,7 +13,7 @@ from stcmodel.scenario import ScenarioError
 PROGRAMS = 400
 
 # Cycles of stimulus per test, so that each run stays within about 20 s
-BUDGET = {'TEST': 60000, 'SLOW': 60000, 'WIDE': 50000, 'TIMER': 40000}
+BUDGET = {'TEST': 60000, 'SLOW': 60000, 'WIDE': 50000, 'TIMER': 40000, 'MINIMAL': 40000}
 
 UNMAPPED = (0x2C, 0x30, 0x38, 0x3C, 0x42, 0x80, 0xC4, 0xFC)
 READ_ONLY = (bk.R_STATUS, bk.R_RESULTS, bk.R_HUNG, bk.R_COUNTS, bk.R_OUTCOME_LO,
@@ -461,4 +461,9 @@ def random_wide_1(sc):
 
 def random_timer_1(sc):
     """Random test on the row whose period timer runs from reset."""
+    _random(sc, 1)
+
+
+def random_minimal_1(sc):
+    """Random test on the one-engine row."""
     _random(sc, 1)

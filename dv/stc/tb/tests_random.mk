@@ -13,7 +13,7 @@ STC_TOP_TESTS                            += random_test_3
 STC_CONFIG_random_test_3                 := 3
 
 # ----------------------------------------------------------------------------
-# Slow engine, sixteen engines and the timer from reset
+# Slow engine, sixteen engines, the timer from reset and one engine
 # ----------------------------------------------------------------------------
 STC_TOP_TESTS                            += random_slow_1
 STC_CONFIG_random_slow_1                 := 4
@@ -21,3 +21,5 @@ STC_TOP_TESTS                            += random_wide_1
 STC_CONFIG_random_wide_1                 := 2
 STC_TOP_TESTS                            += random_timer_1
 STC_CONFIG_random_timer_1                := 5
+STC_TOP_TESTS                            += random_minimal_1
+STC_CONFIG_random_minimal_1              := 1
