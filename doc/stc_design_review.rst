@@ -54,7 +54,8 @@ The findings are listed below.
      - stc.top.sr1_busy_own_run, stc.top.outcome_busy (BUSY, no PASS
        taken), stc.top.sr1_stale_timeout (HUNG held until the engine's own
        done), stc.top.sr1_accept_window, stc.top.sr1_engine_reset,
-       stc.top.refusal_causes (cause SHORT)
+       stc.top.refusal_causes (cause SHORT), and the random tests, whose
+       engines run runs of their own
    * - SR2
      - A field schedule ends and ``sys_hold_req`` falls. The system drops
        its acknowledge, but the synchronizer still shows it high for two
@@ -80,7 +81,7 @@ The findings are listed below.
      - A critical step of the range left NOT_RUN by stop-on-fail or ABORT
        sets ``fault_crit`` at the schedule's end.
      - stc.top.sof_stop, stc.top.por_sof_fail, stc.top.abort_power_on,
-       stc.top.abort_hold_wait
+       stc.top.abort_hold_wait, and the random tests
    * - SR4
      - An engine on another clock raises ``done`` and ``pass`` together.
        They cross separate synchronizers, ``done`` resolves a cycle ahead
@@ -93,7 +94,8 @@ The findings are listed below.
        3, both checked at elaboration.
      - stc.top.outcome_pass_late (``pass`` one cycle after ``done``,
        both values), stc.top.sr5_slow_engine (row SLOW, G 10, consecutive
-       steps on the engine at one eighth of ``clk``)
+       steps on the engine at one eighth of ``clk``), and the random tests,
+       stc.top.random_slow_1 among them
    * - SR5
      - Step 0 names engine E and step 1 names E and F. E's start fell a
        cycle after its outcome and the next step could start three cycles
@@ -156,7 +158,7 @@ The decisions are listed below.
        ``done`` is seen low at s + ACCEPT. Otherwise the outcome is REFUSED
        at that edge.
      - stc.top.outcome_refused_pulse, stc.top.sr1_accept_window (done
-       seen low at s + ACCEPT and one edge too late)
+       seen low at s + ACCEPT and one edge too late), and the random tests
    * - SR8
      - A run's ``done`` rise is first seen exactly at the watchdog edge
        s + T. The outcome is TIMEOUT. Setting HUNG at every TIMEOUT would
@@ -168,7 +170,8 @@ The decisions are listed below.
      - HUNG is set at a TIMEOUT only if ``done`` is seen low at the timeout
        edge.
      - stc.top.timeout_edge (done seen high at s + T, and seen low
-       there with a rise one edge later)
+       there with a rise one edge later), stc.top.random_test_2,
+       stc.top.random_test_3 and stc.top.random_wide_1
    * - SR9
      - ``por_go`` follows ``repair_done``, so the power-on request comes
        long after the first access edge r + 2. Boot code writes STEP 0 with
