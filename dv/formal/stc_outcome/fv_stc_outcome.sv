@@ -179,10 +179,8 @@ module fv_stc_outcome #(
         cover (decided_q && outcome == AST_STC_OUT_FAIL);
         cover (decided_q && outcome == AST_STC_OUT_BUSY);
         cover (decided_q && outcome == AST_STC_OUT_REFUSED);
-`ifdef COVER_DEEP
         cover (decided_q && outcome == AST_STC_OUT_TIMEOUT);
         cover (decided_q && outcome == AST_STC_OUT_HUNG);
-`endif
       end
     end
   end

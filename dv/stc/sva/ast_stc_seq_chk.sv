@@ -185,6 +185,10 @@ module ast_stc_seq_chk (
   a_grant_first_ack :
   assert property (sys_hold_req && ack_seen && !granted_q && !cmd_abort |-> count_run);
 
+  // An ABORT at the grant edge wins, so FIELD_RUNS does not count.
+  a_no_grant_at_abort :
+  assert property (cmd_abort && busy |-> !count_run);
+
   a_field_go_after_grant :
   assert property (eng_go && field |-> granted_q && sys_hold_req);
 
