@@ -637,9 +637,45 @@ Checker                        Rules
                                ``hold_start``
 =============================  ================================================
 
-The proofs of ``dv/formal/stc_*`` run on small rows with unconstrained engine
-pins and acknowledge and legal APB inputs, each bounded to the depth given
-in its job file.
+The proofs of ``dv/formal/stc_*`` take the whole block at a small row, with
+the engines' ``done`` and ``pass``, ``sys_hold_ack``, ``por_go`` and later
+resets free and the APB master held to legal transfers. Every proof is
+bounded, and each property is also asserted by the bound checkers. The
+following table gives each job, its row, its properties and its depth.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 52 22
+
+   * - Job
+     - Row
+     - Properties
+     - Depth
+   * - stc_outcome
+     - MINIMAL
+     - Each engine port matches a reference port of the outcome rules at
+       every edge: ``running`` and the start rise only at a step start
+       edge and fall once at o, the outcome is written at o and only there,
+       and a PASS or FAIL needs a ``done`` seen high after acceptance.
+     - 60 steps; cover of every outcome within 40
+   * - stc_start
+     - TIMER
+     - Every start is low at least G cycles before it rises, rises only at
+       a step start edge and only when every start is low, and after the
+       release only with the request high and an acknowledge rise seen
+       after the request rose. The request rises only with the acknowledge
+       seen low.
+     - 56 steps
+   * - stc_length
+     - MINIMAL
+     - A schedule ends no later than its go edge plus the sum over its
+       steps of G + TIMEOUT x 2^SHIFT, plus 1. ``sys_release`` never falls
+       while ``rst_n`` is high.
+     - 80 steps for the power-on schedule without APB transfers, 56 with a
+       free APB master
+
+The three jobs passed in ``make formal``, in 5 minutes 35 seconds of wall
+time on two cores.
 
 Mutants
 =======
