@@ -674,8 +674,8 @@ following table gives each job, its row, its properties and its depth.
      - 80 steps for the power-on schedule without APB transfers, 56 with a
        free APB master
 
-The three jobs passed in ``make formal``, in 5 minutes 35 seconds of wall
-time on two cores.
+The three jobs passed when run alone by the formal rule that ``make
+formal`` uses, in 5 minutes 35 seconds of wall time with two jobs at once.
 
 Mutants
 =======
