@@ -267,12 +267,12 @@ content.
        setting write and a START at a timer request
    * - clear_meets_fault, irq_enables
      - TEST
-     - CLEAR at the edge of a fault, a flag and a missed window; ``irq``
-       against its enables
+     - CLEAR at the edge of a fault, a flag and a missed window, and
+       ``irq`` against its enables
    * - counts_saturate, missed_meets_timer
      - TEST
-     - MISSED stopping at 0xFFFF; a missed window at the edge of a timer
-       request that is not taken
+     - MISSED stopping at 0xFFFF, and a missed window at the edge of a
+       timer request that is not taken
    * - access_map, shift_limit, lock_writes, reads_during_schedule
      - TEST
      - register map and ``pslverr`` rules, SHIFT above 20, LOCK and
@@ -657,7 +657,7 @@ following table gives each job, its row, its properties and its depth.
        every edge: ``running`` and the start rise only at a step start
        edge and fall once at o, the outcome is written at o and only there,
        and a PASS or FAIL needs a ``done`` seen high after acceptance.
-     - 60 steps; cover of every outcome within 40
+     - 60 steps, and a cover of every outcome within 40
    * - stc_start
      - TIMER
      - Every start is low at least G cycles before it rises, rises only at
