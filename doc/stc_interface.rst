@@ -400,8 +400,11 @@ An engine attached to the block must keep these rules.
 * An accepted run lowers ``done`` within LATENCY cycles of the start rise and
   keeps it low at least until the accept window has ended (ACCEPT cycles
   after the start edge, as seen through the block's synchronizer).
-* At the end of a run ``done`` rises, and ``pass`` is valid at the latest one
-  cycle after ``done`` rises and stays valid while ``done`` is high.
+* At the end of a run ``done`` rises, and ``pass`` stays valid while
+  ``done`` is high. An engine on ``clk`` may make ``pass`` valid up to one
+  cycle after ``done`` rises. An engine on another clock must make ``pass``
+  valid no later than ``done``, because the block's one cycle then covers
+  the two synchronizers resolving a cycle apart.
 * A refused start either keeps ``done`` high, or lowers it briefly and raises
   it again early enough that it is seen high at the end of the accept window.
 * ``done`` is low from the engine's reset until its first run ends.
@@ -562,7 +565,10 @@ and sets the MISSED flag.
 A taken request is checked against the field range and HOLD_WAIT in force
 before a. If it is refused, nothing runs, and at a DONE sets, PASS clears,
 REFUSED sets, CAUSE gives the cause, ABORTED and NO_GRANT clear, FIELD and
-END set, and BUSY stays clear. RESULTS keeps its values.
+END set, ``fault_noncrit`` sets, and BUSY stays clear. RESULTS keeps its
+values. The fault is set because a field schedule that can never run, for
+example a bad range left under LOCK with PERIODIC set, must not stop the
+field tests without a sign to the safety manager.
 
 An accepted request sets BUSY and FIELD at a, clears DONE, PASS, ABORTED,
 REFUSED, NO_GRANT and CAUSE, sets every step to NOT_RUN and sets STEP to
@@ -611,7 +617,8 @@ Interrupt and faults
 It changes at the edge at which a flag or an enable changes.
 
 ``fault_crit`` and ``fault_noncrit`` are sticky levels for the safety
-manager. The events that set them are these.
+manager. They are set by the events below and by no other, so a timer
+request that is not taken, for example, sets neither.
 
 ===============  ============================================================
 Output           Set by
@@ -620,7 +627,8 @@ fault_crit       a critical step ending with a result other than PASS; a
                  critical step of the range left NOT_RUN by stop-on-fail or
                  ABORT
 fault_noncrit    a non-critical step ending with a result other than PASS;
-                 a missed field window; a CTRL write without the key
+                 a missed field window; a refused field request; a CTRL
+                 write without the key
 ===============  ============================================================
 
 Collisions
