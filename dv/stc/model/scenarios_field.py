@@ -101,7 +101,8 @@ def start_while_busy(sc):
 def refusal_causes(sc):
     """Every refusal cause, the lowest code when several apply, and a long
     enough timeout reached through SHIFT. A refused request ends at a with
-    DONE, REFUSED and END, BUSY clear and RESULTS kept."""
+    DONE, REFUSED, END and fault_noncrit, BUSY clear and RESULTS kept. A
+    CLEAR in the refused START's own write leaves END and the fault set."""
     boot(sc)
     field(sc)
     cases = []
@@ -112,13 +113,20 @@ def refusal_causes(sc):
         sched = sc.block.schedules[-1]
         _want(sched.request == a and sched.refused == cause,
               'request at %d: cause %s, scenario wants %d' % (a, sched.refused, cause))
-        sc.status(busy=0, done=1, refused=1, pass_=0, field=1, end=1, cause=cause)
+        sc.status(busy=0, done=1, refused=1, pass_=0, field=1, end=1, cause=cause,
+                  fault_noncrit=1, fault_crit=0)
         sc.read(bk.R_RESULTS, want=results)
         sc.clear()
+        sc.status(end=0, fault_noncrit=0)
         cases.append(cause)
 
+    sc.status(fault_noncrit=0, fault_crit=0)
     sc.write_sched(first=4, last=3)
     refused(bk.CAUSE_RANGE)
+    sc.ctrl(bk.CTRL_START | bk.CTRL_CLEAR, err=0)
+    _want(sc.block.schedules[-1].request == sc.last_access, 'START with CLEAR not taken')
+    sc.status(refused=1, cause=bk.CAUSE_RANGE, end=1, fault_noncrit=1)
+    sc.clear()
     sc.write(bk.R_HOLD_WAIT, 0)
     refused(bk.CAUSE_RANGE)
     sc.write_sched(first=3, last=4)
@@ -145,6 +153,39 @@ def refusal_causes(sc):
     _want(sched.go is not None and not sched.refused, 'SHIFT 4 did not lengthen the timeout')
     sc.read(bk.R_COUNTS)
     sc.note('causes checked: %s' % cases)
+    sc.finish()
+
+
+def refusal_timer_locked(sc):
+    """A bad range left under LOCK with PERIODIC set: every timer request is
+    taken and refused with REFUSED, CAUSE RANGE and fault_noncrit, MISSED
+    stays clear, STOP is refused, and a CLEAR at a request edge leaves the
+    fault set while a CLEAR between requests clears it."""
+    boot(sc)
+    sc.write_sched(first=4, last=3)
+    _timer_on(sc, 60)
+    sc.ctrl(bk.CTRL_LOCK, err=0)
+    sc.ctrl(bk.CTRL_STOP, err=1)
+    sc.clear()
+    sc.status(locked=1, fault_noncrit=0, end=0)
+    sc.until(lambda: len(sc.block.schedules) >= 2, 200, 'first timer request')
+    sched = sc.block.schedules[-1]
+    _want(sched.refused == bk.CAUSE_RANGE, 'timer request not refused')
+    sc.status(busy=0, done=1, refused=1, cause=bk.CAUSE_RANGE, end=1, fault_noncrit=1,
+              fault_crit=0, missed=0)
+    sc.clear()
+    sc.status(end=0, fault_noncrit=0)
+    edge = sc.block.timer_next
+    sc.clear(at=edge)
+    _want(sc.block.schedules[-1].request == edge, 'no refused request at the CLEAR edge')
+    sc.status(refused=1, end=1, fault_noncrit=1, missed=0)
+    sc.clear()
+    sc.status(end=0, fault_noncrit=0)
+    count = len(sc.block.schedules)
+    sc.until(lambda: len(sc.block.schedules) > count, 200, 'next timer request')
+    sc.status(refused=1, fault_noncrit=1, fault_crit=0, missed=0, locked=1)
+    sc.read(bk.R_COUNTS, want=0)
+    sc.read(bk.R_SCHED)
     sc.finish()
 
 

@@ -278,6 +278,50 @@ def test_stop_command():
     assert out.pslverr == 1 and bench.block.flags['key_error'] == 1
     assert bench.block.periodic == 1
 
+def test_refused_request_sets_fault_noncrit():
+    bench = Bench()
+    bench.inputs.por_go = 1
+    bench.reset()
+    while not bench.block.released:
+        bench.cycle()
+    assert bench.write(bk.R_CTRL, bk.CTRL_CLEAR | bk.KEYED).pslverr == 0
+    assert bench.block.flags['fault_noncrit'] == 0
+    assert bench.write(bk.R_SCHED, 0x34).pslverr == 0
+    # refused START: fault at its own edge, before the pin shows it
+    out = bench.write(bk.R_CTRL, bk.CTRL_START | bk.KEYED)
+    assert out.pslverr == 0 and out.fault_noncrit == 0
+    assert bench.block.flags['fault_noncrit'] == 1 and bench.block.refused
+    assert bench.cycle().fault_noncrit == 1
+    # CLEAR in the refused START's write leaves the fault set
+    out = bench.write(bk.R_CTRL, bk.CTRL_START | bk.CTRL_CLEAR | bk.KEYED)
+    assert out.pslverr == 0 and bench.block.flags['fault_noncrit'] == 1
+    assert bench.block.flags['end'] == 1
+    assert bench.write(bk.R_CTRL, bk.CTRL_CLEAR | bk.KEYED).pslverr == 0
+    assert bench.block.flags['fault_noncrit'] == 0
+    # a timer request refused by the range check sets it too
+    assert bench.write(bk.R_PERIOD, 20).pslverr == 0
+    assert bench.write(bk.R_SCHED, 0x34 | 1 << 24).pslverr == 0
+    while len(bench.block.schedules) < 4:
+        bench.cycle()
+    assert bench.block.schedules[-1].refused == bk.CAUSE_RANGE
+    assert bench.block.flags['fault_noncrit'] == 1 and bench.block.flags['missed'] == 0
+
+
+def test_timer_request_not_taken_sets_no_fault():
+    bench = Bench()
+    bench.inputs.por_go = 1
+    bench.reset()
+    assert bench.write(bk.R_CTRL, bk.CTRL_START | bk.KEYED).pslverr == 1
+    while not bench.block.released:
+        bench.cycle()
+    assert bench.write(bk.R_CTRL, bk.CTRL_CLEAR | bk.KEYED).pslverr == 0
+    assert bench.write(bk.R_PERIOD, 2).pslverr == 0
+    assert bench.write(bk.R_SCHED, bench.block.sched_word() | 1 << 24).pslverr == 0
+    while not bench.block.flags['missed']:
+        bench.cycle()
+    assert bench.block.busy and bench.block.flags['fault_noncrit'] == 0
+
+
 def test_period_timer_from_reset():
     bench = Bench(config=5)
     bench.inputs.por_go = 1

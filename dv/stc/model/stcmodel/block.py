@@ -551,6 +551,7 @@ class Block:
                 self.no_grant = 0
                 self.field = 1
                 sets['end'] = 1
+                sets['fault_noncrit'] = 1
                 self.schedules.append(Schedule(kind='field', request=t, first=self.field_first,
                                                last=self.field_last, refused=cause, z=t))
                 self._log(t, 'field request (%s) refused, cause %d' % (kind, cause))
