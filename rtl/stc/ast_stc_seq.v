@@ -361,14 +361,15 @@ module ast_stc_seq (
 
     // field request
     if (field_refuse) begin
-      field_d    = 1'b1;
-      done_d     = 1'b1;
-      pass_d     = 1'b0;
-      aborted_d  = 1'b0;
-      refused_d  = 1'b1;
-      no_grant_d = 1'b0;
-      cause_d    = refuse_cause;
-      end_set    = 1'b1;
+      field_d     = 1'b1;
+      done_d      = 1'b1;
+      pass_d      = 1'b0;
+      aborted_d   = 1'b0;
+      refused_d   = 1'b1;
+      no_grant_d  = 1'b0;
+      cause_d     = refuse_cause;
+      end_set     = 1'b1;
+      noncrit_set = 1'b1;
     end
 
     if (field_accept) begin
