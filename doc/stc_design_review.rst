@@ -188,14 +188,17 @@ The decisions are listed below.
        schedule), stc.top.random_test_1, stc.top.random_wide_1 and
        stc.top.random_timer_1 (setting writes before a late ``por_go``)
 
-Open findings
-=============
+Later findings
+==============
 
-The findings below are not fixed in the specification. SR10 was worked out
-by reasoning on the synchronizers, and no test can show it, because the
-simulation models give every synchronizer a latency of exactly two edges.
-SR11 follows from the rules for a refused request, which the model and the
-design keep.
+The findings below were raised after the design was written, and both are
+fixed in the specification. SR10 was worked out by reasoning on the
+synchronizers. No simulation can show it, because the synchronizer models
+have a fixed latency of exactly two edges, so the two pins of an engine are
+never seen a cycle apart. SR11 followed from the earlier rule for a refused
+request, which the model and the design kept.
+
+The later findings are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -204,31 +207,37 @@ design keep.
    * - Row
      - Failing case
      - Severity
-     - Proposed fix
+     - Fix
      - Test or run
    * - SR10
      - The engine rules let ``pass`` become valid one cycle after ``done``
-       rises. An engine on an unrelated clock raises ``done`` just before
-       edge k and ``pass`` one cycle later, just before edge k + 1. Each
-       synchronizer may resolve a change close to an edge one edge late, so
-       ``done`` can be seen from k + 2 while ``pass`` is seen only from
-       k + 4. ``pass`` is sampled at k + 3, and a good run reads FAIL. The
-       one cycle that the block allows covers the skew of the synchronizers
-       or the engine's delay, not both. The memory BIST and the logic BIST
-       raise both pins at one edge and are not affected.
+       rose, whatever the engine's clock. An engine on an unrelated clock
+       raises ``done`` just before edge k and ``pass`` one cycle later, just
+       before edge k + 1. Each synchronizer may resolve a change close to an
+       edge one edge late, so ``done`` can be seen from k + 2 while ``pass``
+       is seen only from k + 4. ``pass`` is sampled at k + 3, and a good run
+       reads FAIL. The one cycle that the block allows covers the skew of
+       the synchronizers or the engine's delay, not both. The memory BIST
+       and the logic BIST raise both pins at one edge and are not affected.
      - low
-     - For an engine that is not on ``clk``, require ``pass`` valid by the
-       time ``done`` rises, or sample ``pass`` two cycles after ``done`` is
-       first seen high.
-     - none
+     - An engine on another clock must make ``pass`` valid no later than
+       ``done``, so the block's one cycle covers the synchronizers alone. An
+       engine on ``clk`` may still make ``pass`` valid up to one cycle after
+       ``done`` rises.
+     - Covered by the engine rule, and by stc.top.outcome_pass_late for the
+       late ``pass`` of an engine on ``clk``. No simulation shows the skew
+       of the synchronizers, because their models have a fixed latency.
    * - SR11
      - Software writes FIELD_FIRST above FIELD_LAST, or HOLD_WAIT 0, with
        PERIODIC set, and then LOCK. Every timer request is refused by the
-       range check, which sets only DONE, REFUSED, CAUSE and END. Neither
-       fault output rises and MISSED does not count, so the safety manager
-       sees no sign that the field tests have stopped until the next reset.
+       range check, which set only DONE, REFUSED, CAUSE and END. Neither
+       fault output rose and MISSED did not count, so the safety manager saw
+       no sign that the field tests had stopped until the next reset.
      - medium
-     - Set ``fault_noncrit`` at a refused field request, as at a missed
-       window.
-     - stc.top.refusal_causes shows the present rule (no fault at a
-       refusal)
+     - A refused field request sets ``fault_noncrit`` at its request edge,
+       as a missed window does. A CLEAR at that edge leaves it set.
+     - stc.top.refusal_causes (every cause, and a CLEAR in the refused
+       START's own write), stc.top.refusal_timer_locked (timer requests
+       refused under LOCK with PERIODIC set, and a CLEAR at a request edge),
+       and stc.top.timer_meets_write and stc.top.shift_limit, whose refused
+       requests are compared on ``fault_noncrit`` in every cycle

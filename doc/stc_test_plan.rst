@@ -177,16 +177,6 @@ at go + sum of (G + D_k) + 1. A schedule that breaks one of these stops the
 case, so every top-level test checks the schedule-length formula on every
 schedule that it runs.
 
-Where the interface specification leaves a detail open, the model takes the
-reading below.
-
-======================================  =====================================
-Situation                               Model
-======================================  =====================================
-Timer request not taken                 MISSED flag and counter, no
-                                        ``fault_noncrit``
-======================================  =====================================
-
 Top-level tests
 ===============
 
@@ -255,7 +245,14 @@ content.
        BUSY
    * - refusal_causes
      - TEST
-     - causes RANGE, NO_ENGINE, SHORT and NO_WAIT, the lowest of several
+     - causes RANGE, NO_ENGINE, SHORT and NO_WAIT, the lowest of several,
+       ``fault_noncrit`` at every refusal and kept by a CLEAR in the refused
+       START's own write
+   * - refusal_timer_locked
+     - TEST
+     - a bad range under LOCK with PERIODIC set, every timer request
+       refused with ``fault_noncrit`` and no MISSED, and a CLEAR at a
+       request edge that leaves the fault set
    * - hold_not_granted, hold_stale_ack, hold_ack_drop
      - TEST
      - missed window, grant at a + HOLD_WAIT and one edge later, a stale
