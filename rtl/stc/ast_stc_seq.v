@@ -337,7 +337,7 @@ module ast_stc_seq (
     pass_d       = pass;
     end_set      = 1'b0;
     crit_set     = 1'b0;
-    noncrit_set  = key_error;
+    noncrit_set  = key_error | field_refuse;
 
     // power-on request
     if (por_take) begin
@@ -361,15 +361,14 @@ module ast_stc_seq (
 
     // field request
     if (field_refuse) begin
-      field_d     = 1'b1;
-      done_d      = 1'b1;
-      pass_d      = 1'b0;
-      aborted_d   = 1'b0;
-      refused_d   = 1'b1;
-      no_grant_d  = 1'b0;
-      cause_d     = refuse_cause;
-      end_set     = 1'b1;
-      noncrit_set = 1'b1;
+      field_d    = 1'b1;
+      done_d     = 1'b1;
+      pass_d     = 1'b0;
+      aborted_d  = 1'b0;
+      refused_d  = 1'b1;
+      no_grant_d = 1'b0;
+      cause_d    = refuse_cause;
+      end_set    = 1'b1;
     end
 
     if (field_accept) begin
