@@ -191,12 +191,11 @@ The decisions are listed below.
 Later findings
 ==============
 
-The findings below were raised after the design was written, and both are
-fixed in the specification. SR10 was worked out by reasoning on the
-synchronizers. No simulation can show it, because the synchronizer models
-have a fixed latency of exactly two edges, so the two pins of an engine are
-never seen a cycle apart. SR11 followed from the earlier rule for a refused
-request, which the model and the design kept.
+The findings below are fixed in the specification, not in the plan. SR10
+was worked out by reasoning on the synchronizers. No simulation can show it,
+because the synchronizer models have a fixed latency of exactly two edges,
+so the two pins of an engine are never seen a cycle apart. SR11 followed
+from the earlier rule for a refused request.
 
 The later findings are listed below.
 
