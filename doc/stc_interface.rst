@@ -140,14 +140,14 @@ March C- of every group of a cluster (ten operations a word) and the logic
 BIST's production run length, each rounded up to the next thousand cycles
 to cover hold handshakes and fills.
 
-=====  ==============  ============  ========================  ======
-Step   Engines         Longest run   Timeout (cycles)          Margin
-=====  ==============  ============  ========================  ======
-0      clusters 0, 1   328,000       700 x 1,024 = 716,800     2.19
-1      clusters 2, 3   984,000       2,000 x 1,024 = 2,048,000  2.08
-2      logic BIST      1,082,000     2,200 x 1,024 = 2,252,800  2.08
-3      clusters 0, 1   328,000       716,800                   2.19
-=====  ==============  ============  ========================  ======
+=====  ==============  ============  ==========================  ======
+Step   Engines         Longest run   Timeout (cycles)            Margin
+=====  ==============  ============  ==========================  ======
+0      clusters 0, 1   328,000       700 x 1,024 = 716,800       2.19
+1      clusters 2, 3   984,000       2,000 x 1,024 = 2,048,000   2.08
+2      logic BIST      1,082,000     2,200 x 1,024 = 2,252,800   2.08
+3      clusters 0, 1   328,000       716,800                     2.19
+=====  ==============  ============  ==========================  ======
 
 Pins
 ====
