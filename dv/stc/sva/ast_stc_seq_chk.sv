@@ -42,17 +42,7 @@ module ast_stc_seq_chk (
   default clocking cb @(posedge clk);
   endclocking
 
-  // A simulation that starts with rst_n already low gives no reset edge, so
-  // the checks wait for the first clock edge seen in reset.
-  logic reset_seen;
-
-  initial reset_seen = 1'b0;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) reset_seen <= 1'b1;
-  end
-
-  default disable iff (!rst_n || !reset_seen);
+  `include "ast_chk_reset.svh"
 
   // ==========================================================================
   // Status and step entry
