@@ -324,11 +324,22 @@ random_slow_1      SLOW     60,000  1, engine 0 at one eighth of ``clk``
 random_wide_1      WIDE     50,000  1, sixteen engines
 random_timer_1     TIMER    40,000  1, the period timer on from reset
 random_minimal_1   MINIMAL  40,000  1, one engine
+random_prod_1      PROD     60,000  1, the production row
+random_prod_2      PROD     60,000  2, the production row
 =================  =======  ======  =====================================
 
-The production row has no random test. Its power-on steps time out only
-after 716,800 cycles or more, and an engine that refuses a start while its
-``done`` is still low from its reset is taken as running until then.
+On the production row the power-on steps time out only after 716,800
+cycles or more, and an engine that ignores a start while its ``done`` is
+still low from its reset is taken as running until then. On a row whose
+power-on watchdog exceeds 20,000 cycles, the random test therefore turns
+the next program of an engine that is idle with ``done`` low into an
+accepting run whenever that program would ignore the start with ``done``
+held. Refusals with ``done`` high, low pulses, busy engines and every
+other program kind are left as drawn, and the other rows' random tests
+keep the ignored start with ``done`` low. The production row's SHIFT
+resets to 10, so a step of its random tests times out only after a SCHED
+write with a small SHIFT, and its HOLD_WAIT of 9,600 cycles makes each
+missed window long.
 
 Every engine has a queued program for each of its first 400 start rises.
 About 84 % of the programs accept the run, with runs from 1 to 1,200

@@ -5,6 +5,7 @@ import copy
 import random
 
 from stcmodel import block as bk
+from stcmodel import engine as en
 from stcmodel import tables
 from stcmodel.scenario import ScenarioError
 
@@ -13,7 +14,14 @@ from stcmodel.scenario import ScenarioError
 PROGRAMS = 400
 
 # Cycles of stimulus per test, so that each run stays within about 20 s
-BUDGET = {'TEST': 60000, 'SLOW': 60000, 'WIDE': 50000, 'TIMER': 40000, 'MINIMAL': 40000}
+BUDGET = {'TEST': 60000, 'SLOW': 60000, 'WIDE': 50000, 'TIMER': 40000, 'MINIMAL': 40000,
+          'PROD': 60000}
+
+# A row whose watchdog of some power-on step is longer than this many cycles
+# cannot wait out a start that an engine ignores with its done low from
+# reset, so on such a row an engine whose done is low while idle takes an
+# accepting program at its next start rise.
+LONG_WATCHDOG = 20000
 
 UNMAPPED = (0x2C, 0x30, 0x38, 0x3C, 0x42, 0x80, 0xC4, 0xFC)
 READ_ONLY = (bk.R_STATUS, bk.R_RESULTS, bk.R_HUNG, bk.R_COUNTS, bk.R_OUTCOME_LO,
@@ -65,6 +73,29 @@ def _engines(sc, rng):
                         run=max(1, rng.randint(5, 40) // div), pass_=1)
         for _ in range(PROGRAMS):
             sc.program(j, **_program(rng, div))
+
+
+def _long_watchdog(sc):
+    """True when a power-on step's watchdog exceeds LONG_WATCHDOG cycles."""
+    row = sc.row
+    shift = min(row.shift, tables.MAX_SHIFT)
+    return any(row.entry(step).timeout << shift > LONG_WATCHDOG
+               for step in range(row.por_first, row.por_last + 1))
+
+
+def _accept_next(sc, rng):
+    """An engine that is idle with its done low (after its reset) would hold
+    a step until the watchdog if it ignored the next start, so its next
+    program becomes an accepting run when it was a refusal by ignoring."""
+    for engine in sc.engines:
+        if engine.state != en.IDLE or engine.done:
+            continue
+        program = engine.programs.get(engine.taken)
+        if program is not None and program.kind == en.REFUSE:
+            div = engine.setup.div
+            engine.programs[engine.taken] = en.Program(
+                en.ACCEPT, lat=1, run=max(1, rng.randint(5, 200) // div),
+                pass_=int(rng.random() < 0.8), late=0, width=2)
 
 
 def _own_run(sc, rng):
@@ -299,6 +330,8 @@ def _reset(sc, rng):
     engines = rng.random() < 0.85
     por = int(rng.random() < 0.7)
     r = sc.reset(low_cycles=rng.randint(1, 4), engines=engines, por=por)
+    if sc.accept_after_reset:
+        _accept_next(sc, rng)
     if rng.random() < 0.5:
         sc.read(rng.choice(READABLE))
     else:
@@ -354,6 +387,9 @@ def _random(sc, seed):
     sc.reset_phases = {}
     budget = BUDGET[sc.row.name]
     _engines(sc, rng)
+    sc.accept_after_reset = _long_watchdog(sc)
+    if sc.accept_after_reset:
+        _accept_next(sc, rng)
     sc.set_system(grant=2, release=2)
 
     # Settings written before the release are refused, and the power-on
@@ -374,6 +410,8 @@ def _random(sc, seed):
         action = rng.choices(functions, weights)[0]
         action(sc, rng)
         counts[action.__name__] += 1
+        if sc.accept_after_reset:
+            _accept_next(sc, rng)
 
     sc.auto_ack = True
     sc.set_system(grant=2, release=2)
@@ -467,3 +505,15 @@ def random_timer_1(sc):
 def random_minimal_1(sc):
     """Random test on the one-engine row."""
     _random(sc, 1)
+
+
+def random_prod_1(sc):
+    """Random test on the production row. Its power-on watchdogs are too
+    long to wait out, so an engine whose done is low from its reset never
+    ignores a start (see _accept_next)."""
+    _random(sc, 1)
+
+
+def random_prod_2(sc):
+    """As random_prod_1 on another seed."""
+    _random(sc, 2)

@@ -23,3 +23,11 @@ STC_TOP_TESTS                            += random_timer_1
 STC_CONFIG_random_timer_1                := 5
 STC_TOP_TESTS                            += random_minimal_1
 STC_CONFIG_random_minimal_1              := 1
+
+# ----------------------------------------------------------------------------
+# Production row, two seeds
+# ----------------------------------------------------------------------------
+STC_TOP_TESTS                            += random_prod_1
+STC_CONFIG_random_prod_1                 := 0
+STC_TOP_TESTS                            += random_prod_2
+STC_CONFIG_random_prod_2                 := 0
