@@ -388,7 +388,13 @@ through their ``por_start``, ``done`` and ``pass`` pins. ``por_go`` is the
 scan network's ``repair_done``. The power-on schedule and one field
 schedule run, and the test checks each engine's run length against the
 engine's own run formula, the step and schedule edges, the outcomes,
-results and faults, and ``sys_release``.
+results and faults, and ``sys_release``. After a CLEAR, the field range
+becomes step 15 alone, naming the good memory BIST with a timeout of half
+its run: the step ends at s + T with TIMEOUT and sets HUNG; a schedule
+started while that run goes on finds the engine HUNG at its start edge,
+raises no start and takes no time; the run then ends with its own length
+and ``pass``, its done rise clears HUNG, and with a longer timeout the
+engine runs and passes again.
 
 Cover points
 ============

@@ -25,6 +25,9 @@ module tb_stc_sys;
   // power-on program: March C-, ten operations a word
   localparam integer MARCH_OPS = 10;
 
+  // step of the watchdog part, outside the row's power-on and field ranges
+  localparam integer WD_STEP = 15;
+
   // the functional system grants a hold this many cycles after it sees the
   // request
   localparam integer ACK_DELAY = 3;
@@ -396,6 +399,18 @@ module tb_stc_sys;
     return word;
   endfunction
 
+  // OUTCOME_LO with engine j's field replaced by code
+  function automatic logic [31:0] outcome_with(input int j, input logic [2:0] code);
+    return (outcome_word() & ~(32'hF << (4 * j))) | (32'(code) << (4 * j));
+  endfunction
+
+  // a step entry of the given engines and timeout in cycles, neither
+  // critical nor stop-on-fail
+  function automatic logic [31:0] entry_word(input logic [NE-1:0] engines, input int cycles);
+    return ((cycles >> AST_STC_SHIFT) << AST_STC_ENTRY_TIMEOUT_LSB) |
+        (32'(engines) << AST_STC_ENTRY_ENGINES_LSB);
+  endfunction
+
   // fault outputs of a schedule from the step flags
   function automatic bit step_critical(input int k);
     return AST_STC_TABLE[k*AST_STC_ENTRY_W+AST_STC_ENTRY_CRIT];
@@ -423,6 +438,11 @@ module tb_stc_sys;
     int          access_edge;
     bit          crit_expected;
     bit          noncrit_expected;
+    logic [31:0] sched;
+    int          t_wd;
+    int          s;
+    int          s_timed;
+    int          runs_before;
 
     tick(4);
     rst_n = 1'b1;
@@ -519,6 +539,99 @@ module tb_stc_sys;
     check_value("fault_crit pin after CLEAR", fault_crit, 0);
     check_value("fault_noncrit pin after CLEAR", fault_noncrit, 0);
     check_value("sys_release pin after CLEAR", sys_release, 1);
+
+    // ------------------------------------------------------------------------
+    // Watchdog shorter than a memory BIST run: TIMEOUT, HUNG and recovery
+    // ------------------------------------------------------------------------
+    // The field range becomes step WD_STEP alone, naming the good memory
+    // BIST with a timeout of about half its run. The memory BIST has no abort
+    // pin and runs on after its start falls.
+    t_wd = ((mbist_run() / 2) >> AST_STC_SHIFT) << AST_STC_SHIFT;
+    check(t_wd >= ACCEPT + G && t_wd < mbist_run(),
+          "the watchdog part's timeout is not between ACCEPT + G and the run");
+    read_reg(AST_STC_R_SCHED, sched);
+    sched[AST_STC_SCHED_FIELD_FIRST_LSB+:AST_STC_STEP_IDX_W] = WD_STEP;
+    sched[AST_STC_SCHED_FIELD_LAST_LSB+:AST_STC_STEP_IDX_W]  = WD_STEP;
+    apb(1'b1, AST_STC_R_SCHED, sched, value, access_edge);
+    apb(1'b1, AST_STC_R_STEP0 + 8'(4 * WD_STEP), entry_word(1 << ENG_GOOD, t_wd), value,
+        access_edge);
+
+    // TIMEOUT at s + T with done low, so HUNG is set, and the schedule ends
+    // one edge later.
+    apb(1'b1, AST_STC_R_CTRL, {AST_STC_KEY, 16'h0001}, value, a);
+    while (req_fall_edge <= a) tick();
+    tick(2);
+    check_value("timeout schedule: request rise edge", req_rise_edge, a + 1);
+    g = ack_rise_edge + 2;
+    s_timed = g + G;
+    check_value("timeout schedule: start edge", start_edge[ENG_GOOD], s_timed);
+    check_value("timeout schedule: end edge (sys_hold_req fall)", req_fall_edge,
+                s_timed + t_wd + 1);
+    check_value("timeout schedule: done pin", done, 1);
+    check_value("timeout schedule: pass pin", pass, 0);
+    check_value("timeout schedule: fault_crit pin", fault_crit, 0);
+    check_value("timeout schedule: fault_noncrit pin", fault_noncrit, 1);
+    read_reg(AST_STC_R_RESULTS, value);
+    check_value("timeout schedule: RESULTS", value, 32'(AST_STC_RES_TIMEOUT) << (2 * WD_STEP));
+    read_reg(AST_STC_R_OUTCOME_LO, value);
+    check_value("timeout schedule: OUTCOME_LO", value, outcome_with(ENG_GOOD, AST_STC_OUT_TIMEOUT));
+    read_reg(AST_STC_R_HUNG, value);
+    check_value("timeout schedule: HUNG", value, 1 << ENG_GOOD);
+    read_reg(AST_STC_R_COUNTS, value);
+    check_value("timeout schedule: COUNTS", value, 32'h0000_0002);
+
+    // While the run goes on, the next schedule finds the engine HUNG: the
+    // outcome is HUNG at s, the start does not rise and the step takes no
+    // time.
+    runs_before = runs[ENG_GOOD];
+    apb(1'b1, AST_STC_R_CTRL, {AST_STC_KEY, 16'h0001}, value, a);
+    while (req_fall_edge <= a) tick();
+    tick(2);
+    g = ack_rise_edge + 2;
+    s = g + G;
+    check(s < s_timed + mbist_run(), "the hung schedule started after the memory BIST's run");
+    check_value("hung schedule: start edge of the hung engine", start_edge[ENG_GOOD], s_timed);
+    check_value("hung schedule: end edge (sys_hold_req fall)", req_fall_edge, s + 1);
+    check_value("hung schedule: pass pin", pass, 0);
+    read_reg(AST_STC_R_RESULTS, value);
+    check_value("hung schedule: RESULTS", value, 32'(AST_STC_RES_FAIL) << (2 * WD_STEP));
+    read_reg(AST_STC_R_OUTCOME_LO, value);
+    check_value("hung schedule: OUTCOME_LO", value, outcome_with(ENG_GOOD, AST_STC_OUT_HUNG));
+    read_reg(AST_STC_R_HUNG, value);
+    check_value("hung schedule: HUNG", value, 1 << ENG_GOOD);
+
+    // The run ends with its own length and pass, and its seen done rise
+    // clears HUNG.
+    while (runs[ENG_GOOD] == runs_before) tick();
+    tick(4);
+    check_value("timed-out run: run time (start to done)", done_edge[ENG_GOOD] - s_timed,
+                mbist_run());
+    check_value("timed-out run: pass at done", pass_at_done[ENG_GOOD], 1);
+    read_reg(AST_STC_R_HUNG, value);
+    check_value("HUNG after the run's done rise", value, 0);
+
+    // With a timeout longer than the run, the engine runs and passes again.
+    apb(1'b1, AST_STC_R_STEP0 + 8'(4 * WD_STEP),
+        entry_word(1 << ENG_GOOD, step_timeout(AST_STC_FIELD_FIRST)), value, access_edge);
+    apb(1'b1, AST_STC_R_CTRL, {AST_STC_KEY, 16'h0001}, value, a);
+    while (req_fall_edge <= a) tick();
+    tick(2);
+    g = ack_rise_edge + 2;
+    s = g + G;
+    check(step_time(1 << ENG_GOOD) < step_timeout(AST_STC_FIELD_FIRST),
+          "recovery schedule: the model's run does not fit the timeout");
+    check_value("recovery schedule: start edge", start_edge[ENG_GOOD], s);
+    check_value("recovery schedule: run time (start to done)", done_edge[ENG_GOOD] - s,
+                mbist_run());
+    check_value("recovery schedule: end edge (sys_hold_req fall)", req_fall_edge,
+                s + step_time(1 << ENG_GOOD) + 1);
+    check_value("recovery schedule: pass pin", pass, 1);
+    read_reg(AST_STC_R_RESULTS, value);
+    check_value("recovery schedule: RESULTS", value, 32'(AST_STC_RES_PASS) << (2 * WD_STEP));
+    read_reg(AST_STC_R_HUNG, value);
+    check_value("recovery schedule: HUNG", value, 0);
+    read_reg(AST_STC_R_COUNTS, value);
+    check_value("recovery schedule: COUNTS", value, 32'h0000_0004);
 
     tick(4);
     $display("power-on release at edge %0d, field end at edge %0d, %0d errors", release_edge,
