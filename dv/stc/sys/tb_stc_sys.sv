@@ -290,6 +290,17 @@ module tb_stc_sys;
     apb(1'b0, address, 32'h0, value, access_edge);
   endtask
 
+  // A keyed START at access edge a, then the wait for the field schedule's
+  // end (the request's fall). s is the first start edge, G edges after the
+  // grant g, which sees the acknowledge two edges after its rise.
+  task automatic field_schedule(output int a, output int s);
+    logic [31:0] unused;
+    apb(1'b1, AST_STC_R_CTRL, {AST_STC_KEY, 16'h0001}, unused, a);
+    while (req_fall_edge <= a) tick();
+    tick(2);
+    s = ack_rise_edge + 2 + G;
+  endtask
+
   // ==========================================================================
   // Engine models
   // ==========================================================================
@@ -558,12 +569,8 @@ module tb_stc_sys;
 
     // TIMEOUT at s + T with done low, so HUNG is set, and the schedule ends
     // one edge later.
-    apb(1'b1, AST_STC_R_CTRL, {AST_STC_KEY, 16'h0001}, value, a);
-    while (req_fall_edge <= a) tick();
-    tick(2);
+    field_schedule(a, s_timed);
     check_value("timeout schedule: request rise edge", req_rise_edge, a + 1);
-    g = ack_rise_edge + 2;
-    s_timed = g + G;
     check_value("timeout schedule: start edge", start_edge[ENG_GOOD], s_timed);
     check_value("timeout schedule: end edge (sys_hold_req fall)", req_fall_edge,
                 s_timed + t_wd + 1);
@@ -584,11 +591,7 @@ module tb_stc_sys;
     // outcome is HUNG at s, the start does not rise and the step takes no
     // time.
     runs_before = runs[ENG_GOOD];
-    apb(1'b1, AST_STC_R_CTRL, {AST_STC_KEY, 16'h0001}, value, a);
-    while (req_fall_edge <= a) tick();
-    tick(2);
-    g = ack_rise_edge + 2;
-    s = g + G;
+    field_schedule(a, s);
     check(s < s_timed + mbist_run(), "the hung schedule started after the memory BIST's run");
     check_value("hung schedule: start edge of the hung engine", start_edge[ENG_GOOD], s_timed);
     check_value("hung schedule: end edge (sys_hold_req fall)", req_fall_edge, s + 1);
@@ -613,11 +616,7 @@ module tb_stc_sys;
     // With a timeout longer than the run, the engine runs and passes again.
     apb(1'b1, AST_STC_R_STEP0 + 8'(4 * WD_STEP),
         entry_word(1 << ENG_GOOD, step_timeout(AST_STC_FIELD_FIRST)), value, access_edge);
-    apb(1'b1, AST_STC_R_CTRL, {AST_STC_KEY, 16'h0001}, value, a);
-    while (req_fall_edge <= a) tick();
-    tick(2);
-    g = ack_rise_edge + 2;
-    s = g + G;
+    field_schedule(a, s);
     check(step_time(1 << ENG_GOOD) < step_timeout(AST_STC_FIELD_FIRST),
           "recovery schedule: the model's run does not fit the timeout");
     check_value("recovery schedule: start edge", start_edge[ENG_GOOD], s);
