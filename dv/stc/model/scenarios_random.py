@@ -19,8 +19,8 @@ BUDGET = {'TEST': 60000, 'SLOW': 60000, 'WIDE': 50000, 'TIMER': 40000, 'MINIMAL'
 
 # A row whose watchdog of some power-on step is longer than this many cycles
 # cannot wait out a start that an engine ignores with its done low from
-# reset, so on such a row an engine whose done is low while idle takes an
-# accepting program at its next start rise.
+# reset, so on such a row a refusal drawn for the next start of an engine
+# that is idle with its done low becomes an accepting run.
 LONG_WATCHDOG = 20000
 
 UNMAPPED = (0x2C, 0x30, 0x38, 0x3C, 0x42, 0x80, 0xC4, 0xFC)
