@@ -149,6 +149,11 @@ class Bench:
         outs.append(self.cycle())
         return outs
 
+    def wait_release(self):
+        """Cycles until the power-on schedule has released the system."""
+        while not self.block.released:
+            self.cycle()
+
     def write(self, addr, data, strb=0xF):
         self.cycle()
         return self.cycle(apb=(1, addr, data, strb))
@@ -156,6 +161,16 @@ class Bench:
     def read(self, addr):
         self.cycle()
         return self.cycle(apb=(0, addr, 0, 0))
+
+
+def released_bench():
+    """A bench of the TEST row reset with por_go high, after its power-on
+    schedule has released the system."""
+    bench = Bench()
+    bench.inputs.por_go = 1
+    bench.reset()
+    bench.wait_release()
+    return bench
 
 
 def test_reset_release_and_power_on_request():
@@ -195,8 +210,7 @@ def test_write_errors():
     bench.reset()
     assert bench.write(bk.R_PERIOD, 5).pslverr == 1
     assert bench.block.flags['write_locked'] == 1
-    while not bench.block.released:
-        bench.cycle()
+    bench.wait_release()
     assert bench.write(bk.R_PERIOD, 5, strb=0x7).pslverr == 1
     assert bench.block.period == 500
     assert bench.write(bk.R_STATUS, 5).pslverr == 1
@@ -211,11 +225,7 @@ def test_write_errors():
 
 
 def test_stale_ack_and_missed_window():
-    bench = Bench()
-    bench.inputs.por_go = 1
-    bench.reset()
-    while not bench.block.released:
-        bench.cycle()
+    bench = released_bench()
     bench.inputs.ack = 1
     out = bench.write(bk.R_CTRL, bk.CTRL_START | bk.KEYED)
     a = bench.t
@@ -232,11 +242,7 @@ def test_stale_ack_and_missed_window():
 def test_missed_window_and_timer_request_count_two():
     # PERIOD equal to HOLD_WAIT and no grant: the window ends at the next
     # request, which BUSY refuses, so that edge adds two
-    bench = Bench()
-    bench.inputs.por_go = 1
-    bench.reset()
-    while not bench.block.released:
-        bench.cycle()
+    bench = released_bench()
     hold_wait = bench.row.hold_wait
     assert bench.write(bk.R_PERIOD, hold_wait).pslverr == 0
     assert bench.write(bk.R_SCHED, bench.block.sched_word() | 1 << 24).pslverr == 0
@@ -252,11 +258,7 @@ def test_missed_window_and_timer_request_count_two():
 
 
 def test_stop_command():
-    bench = Bench()
-    bench.inputs.por_go = 1
-    bench.reset()
-    while not bench.block.released:
-        bench.cycle()
+    bench = released_bench()
     assert bench.write(bk.R_PERIOD, 50).pslverr == 0
     assert bench.write(bk.R_SCHED, bench.block.sched_word() | 1 << 24).pslverr == 0
     bench.inputs.ack = 1
@@ -279,11 +281,7 @@ def test_stop_command():
     assert bench.block.periodic == 1
 
 def test_refused_request_sets_fault_noncrit():
-    bench = Bench()
-    bench.inputs.por_go = 1
-    bench.reset()
-    while not bench.block.released:
-        bench.cycle()
+    bench = released_bench()
     assert bench.write(bk.R_CTRL, bk.CTRL_CLEAR | bk.KEYED).pslverr == 0
     assert bench.block.flags['fault_noncrit'] == 0
     assert bench.write(bk.R_SCHED, 0x34).pslverr == 0
@@ -312,8 +310,7 @@ def test_timer_request_not_taken_sets_no_fault():
     bench.inputs.por_go = 1
     bench.reset()
     assert bench.write(bk.R_CTRL, bk.CTRL_START | bk.KEYED).pslverr == 1
-    while not bench.block.released:
-        bench.cycle()
+    bench.wait_release()
     assert bench.write(bk.R_CTRL, bk.CTRL_CLEAR | bk.KEYED).pslverr == 0
     assert bench.write(bk.R_PERIOD, 2).pslverr == 0
     assert bench.write(bk.R_SCHED, bench.block.sched_word() | 1 << 24).pslverr == 0
