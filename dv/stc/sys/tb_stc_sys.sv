@@ -290,6 +290,13 @@ module tb_stc_sys;
     apb(1'b0, address, 32'h0, value, access_edge);
   endtask
 
+  task automatic check_reg(input string name, input logic [7:0] address,
+                           input logic [31:0] expected);
+    logic [31:0] value;
+    read_reg(address, value);
+    check_value(name, value, expected);
+  endtask
+
   // A keyed START at access edge a, then the wait for the field schedule's
   // end (the request's fall). s is the first start edge, G edges after the
   // grant g, which sees the acknowledge two edges after its rise.
@@ -490,12 +497,10 @@ module tb_stc_sys;
     check_value("STATUS.RELEASED", value[AST_STC_ST_RELEASED], 1);
     check_value("STATUS.END", value[AST_STC_ST_END], 1);
     check_value("STATUS.FAULT_CRIT", value[AST_STC_ST_FAULT_CRIT], crit_expected);
-    read_reg(AST_STC_R_RESULTS, value);
-    check_value("power-on RESULTS", value, results_word(AST_STC_POR_FIRST, AST_STC_POR_LAST));
-    read_reg(AST_STC_R_OUTCOME_LO, value);
-    check_value("power-on OUTCOME_LO", value, outcome_word());
-    read_reg(AST_STC_R_HUNG, value);
-    check_value("HUNG", value, 0);
+    check_reg("power-on RESULTS", AST_STC_R_RESULTS,
+              results_word(AST_STC_POR_FIRST, AST_STC_POR_LAST));
+    check_reg("power-on OUTCOME_LO", AST_STC_R_OUTCOME_LO, outcome_word());
+    check_reg("HUNG", AST_STC_R_HUNG, 0);
     for (int j = 0; j < NE; j++) check_value($sformatf("engine %0d runs", j), runs[j], 1);
 
     // ------------------------------------------------------------------------
@@ -528,12 +533,10 @@ module tb_stc_sys;
     check_value("STATUS.DONE", value[AST_STC_ST_DONE], 1);
     check_value("STATUS.NO_GRANT", value[AST_STC_ST_NO_GRANT], 0);
     check_value("STATUS.ACK_DROP", value[AST_STC_ST_ACK_DROP], 0);
-    read_reg(AST_STC_R_RESULTS, value);
-    check_value("field RESULTS", value, results_word(AST_STC_FIELD_FIRST, AST_STC_FIELD_LAST));
-    read_reg(AST_STC_R_OUTCOME_LO, value);
-    check_value("field OUTCOME_LO", value, outcome_word());
-    read_reg(AST_STC_R_COUNTS, value);
-    check_value("COUNTS", value, 32'h0000_0001);
+    check_reg("field RESULTS", AST_STC_R_RESULTS,
+              results_word(AST_STC_FIELD_FIRST, AST_STC_FIELD_LAST));
+    check_reg("field OUTCOME_LO", AST_STC_R_OUTCOME_LO, outcome_word());
+    check_reg("COUNTS", AST_STC_R_COUNTS, 32'h0000_0001);
     for (int j = 0; j < NE; j++) begin
       bit in_field;
       in_field = 1'b0;
@@ -578,14 +581,12 @@ module tb_stc_sys;
     check_value("timeout schedule: pass pin", pass, 0);
     check_value("timeout schedule: fault_crit pin", fault_crit, 0);
     check_value("timeout schedule: fault_noncrit pin", fault_noncrit, 1);
-    read_reg(AST_STC_R_RESULTS, value);
-    check_value("timeout schedule: RESULTS", value, 32'(AST_STC_RES_TIMEOUT) << (2 * WD_STEP));
-    read_reg(AST_STC_R_OUTCOME_LO, value);
-    check_value("timeout schedule: OUTCOME_LO", value, outcome_with(ENG_GOOD, AST_STC_OUT_TIMEOUT));
-    read_reg(AST_STC_R_HUNG, value);
-    check_value("timeout schedule: HUNG", value, 1 << ENG_GOOD);
-    read_reg(AST_STC_R_COUNTS, value);
-    check_value("timeout schedule: COUNTS", value, 32'h0000_0002);
+    check_reg("timeout schedule: RESULTS", AST_STC_R_RESULTS,
+              32'(AST_STC_RES_TIMEOUT) << (2 * WD_STEP));
+    check_reg("timeout schedule: OUTCOME_LO", AST_STC_R_OUTCOME_LO,
+              outcome_with(ENG_GOOD, AST_STC_OUT_TIMEOUT));
+    check_reg("timeout schedule: HUNG", AST_STC_R_HUNG, 1 << ENG_GOOD);
+    check_reg("timeout schedule: COUNTS", AST_STC_R_COUNTS, 32'h0000_0002);
 
     // While the run goes on, the next schedule finds the engine HUNG: the
     // outcome is HUNG at s, the start does not rise and the step takes no
@@ -596,12 +597,10 @@ module tb_stc_sys;
     check_value("hung schedule: start edge of the hung engine", start_edge[ENG_GOOD], s_timed);
     check_value("hung schedule: end edge (sys_hold_req fall)", req_fall_edge, s + 1);
     check_value("hung schedule: pass pin", pass, 0);
-    read_reg(AST_STC_R_RESULTS, value);
-    check_value("hung schedule: RESULTS", value, 32'(AST_STC_RES_FAIL) << (2 * WD_STEP));
-    read_reg(AST_STC_R_OUTCOME_LO, value);
-    check_value("hung schedule: OUTCOME_LO", value, outcome_with(ENG_GOOD, AST_STC_OUT_HUNG));
-    read_reg(AST_STC_R_HUNG, value);
-    check_value("hung schedule: HUNG", value, 1 << ENG_GOOD);
+    check_reg("hung schedule: RESULTS", AST_STC_R_RESULTS, 32'(AST_STC_RES_FAIL) << (2 * WD_STEP));
+    check_reg("hung schedule: OUTCOME_LO", AST_STC_R_OUTCOME_LO,
+              outcome_with(ENG_GOOD, AST_STC_OUT_HUNG));
+    check_reg("hung schedule: HUNG", AST_STC_R_HUNG, 1 << ENG_GOOD);
 
     // The run ends with its own length and pass, and its seen done rise
     // clears HUNG.
@@ -610,8 +609,7 @@ module tb_stc_sys;
     check_value("timed-out run: run time (start to done)", done_edge[ENG_GOOD] - s_timed,
                 mbist_run());
     check_value("timed-out run: pass at done", pass_at_done[ENG_GOOD], 1);
-    read_reg(AST_STC_R_HUNG, value);
-    check_value("HUNG after the run's done rise", value, 0);
+    check_reg("HUNG after the run's done rise", AST_STC_R_HUNG, 0);
 
     // With a timeout longer than the run, the engine runs and passes again.
     apb(1'b1, AST_STC_R_STEP0 + 8'(4 * WD_STEP),
@@ -625,12 +623,10 @@ module tb_stc_sys;
     check_value("recovery schedule: end edge (sys_hold_req fall)", req_fall_edge,
                 s + step_time(1 << ENG_GOOD) + 1);
     check_value("recovery schedule: pass pin", pass, 1);
-    read_reg(AST_STC_R_RESULTS, value);
-    check_value("recovery schedule: RESULTS", value, 32'(AST_STC_RES_PASS) << (2 * WD_STEP));
-    read_reg(AST_STC_R_HUNG, value);
-    check_value("recovery schedule: HUNG", value, 0);
-    read_reg(AST_STC_R_COUNTS, value);
-    check_value("recovery schedule: COUNTS", value, 32'h0000_0004);
+    check_reg("recovery schedule: RESULTS", AST_STC_R_RESULTS,
+              32'(AST_STC_RES_PASS) << (2 * WD_STEP));
+    check_reg("recovery schedule: HUNG", AST_STC_R_HUNG, 0);
+    check_reg("recovery schedule: COUNTS", AST_STC_R_COUNTS, 32'h0000_0004);
 
     tick(4);
     $display("power-on release at edge %0d, field end at edge %0d, %0d errors", release_edge,
