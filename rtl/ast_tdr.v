@@ -81,8 +81,12 @@ module ast_tdr (
   wire link_rst_n = core_up;
 
   // ==========================================================================
-  // Handshake
+  // Issue
   // ==========================================================================
+  // Either reset can clear its flops at a tck edge, and the clear reaches
+  // them at slightly different times. Every decision that crosses between
+  // the trst_n flops and the handshake flops is therefore taken by one flop,
+  // and the others follow that flop one edge later.
   wire ack_sync;
 
   ast_sync u_ack_sync (
@@ -94,48 +98,60 @@ module ast_tdr (
 
   reg req_q;
   reg pending_q;
+  reg complete_q;
   reg [CMD_W-1:0] cmd_q;
   reg [TDR_W-1:0] shift_q;
+  reg command_q;
+  reg issue_q;
+  reg load_q;
 
-  // An acknowledge that arrives while trst_n holds the result flops is kept
-  // pending and taken one edge after they act again, so its RDATA and VALID
-  // are not lost. The flag is a flop to keep the reset net out of the logic.
-  reg tdr_up_q;
-
-  always @(posedge tck or negedge tdr_rst_n) begin
-    if (!tdr_rst_n) tdr_up_q <= 1'b0;
-    else tdr_up_q <= 1'b1;
-  end
-
-  // NOT_READY follows the registered pending flag, so a capture at the edge
-  // where the acknowledge arrives shows the command still pending rather than
-  // ready with a stale VALID.
+  // busy from Update-DR until VALID is set
   wire pending = req_q ^ ack_sync;
-  wire not_ready = ~core_up | pending_q;
-  wire complete = pending_q & ~pending & tdr_up_q;
+  wire busy = issue_q | pending | pending_q | complete_q | load_q;
+  wire not_ready = ~core_up | busy;
 
   wire capture = tdr_sel & tdr_capture;
   wire shift = tdr_sel & tdr_shift;
   wire update = tdr_sel & tdr_update;
   wire command = update & shift_q[CMD_ISSUE_BIT];
-  wire issue = command & ~not_ready;
-  wire drop = command & not_ready;
-  wire pending_next = pending | issue | (pending_q & ~tdr_up_q);
+  wire take = command & ~not_ready;
+  wire drop = command_q & ~issue_q;
+  wire complete = pending_q & ~pending;
 
+  always @(posedge tck or negedge tdr_rst_n) begin
+    if (!tdr_rst_n) begin
+      command_q <= 1'b0;
+      issue_q <= 1'b0;
+      load_q <= 1'b0;
+    end else begin
+      command_q <= command;
+      issue_q <= take;
+      load_q <= complete_q & ~load_q;
+    end
+  end
+
+  // A taken command is loaded at Update-DR, and its request toggles one edge
+  // later, so a trst_n that clears the shift register at that edge clears
+  // issue_q too and no partly cleared command is requested. The command is
+  // held until the next take, which waits for VALID, so it needs no reset.
+  always @(posedge tck) begin
+    if (take) cmd_q <= shift_q[CMD_W-1:0];
+  end
+
+  // ==========================================================================
+  // Handshake
+  // ==========================================================================
+  // complete_q holds a completion until load_q takes it, also across trst_n.
   always @(posedge tck or negedge link_rst_n) begin
     if (!link_rst_n) begin
       req_q <= 1'b0;
       pending_q <= 1'b0;
+      complete_q <= 1'b0;
     end else begin
-      if (issue) req_q <= ~req_q;
-      pending_q <= pending_next;
+      if (issue_q) req_q <= ~req_q;
+      pending_q  <= pending;
+      complete_q <= complete | (complete_q & ~load_q);
     end
-  end
-
-  // The command is held from its issue until the next one, and the clk side
-  // samples it only after the request toggle has crossed, so it needs no reset.
-  always @(posedge tck) begin
-    if (issue) cmd_q <= shift_q[CMD_W-1:0];
   end
 
   assign req_toggle = req_q;
@@ -158,9 +174,9 @@ module ast_tdr (
       error_q <= 1'b0;
       rdata_q <= {AST_REG_W{1'b0}};
     end else begin
-      if (issue) valid_q <= 1'b0;
-      else if (complete) valid_q <= 1'b1;
-      if (complete) begin
+      if (issue_q) valid_q <= 1'b0;
+      else if (load_q) valid_q <= 1'b1;
+      if (load_q) begin
         error_q <= rsp_err;
         rdata_q <= rsp_rdata;
       end

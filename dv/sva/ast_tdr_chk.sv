@@ -13,15 +13,21 @@ module ast_tdr_chk (
     input logic        capture,
     input logic        shift,
     input logic        update,
-    input logic        issue,
+    input logic        take,
     input logic        drop,
+    input logic        busy,
     input logic        pending,
     input logic        pending_q,
-    input logic        complete,
+    input logic        complete_q,
+    input logic        command_q,
+    input logic        issue_q,
+    input logic        load_q,
     input logic        req_q,
     input logic [42:0] cmd_q,
     input logic [43:0] shift_q,
     input logic        valid_q,
+    input logic        error_q,
+    input logic [31:0] rdata_q,
     input logic        overrun_q,
     input logic        tdo
 );
@@ -35,24 +41,20 @@ module ast_tdr_chk (
   // Request toggle
   // ==========================================================================
   a_toggle_only_on_issue :
-  assert property ($changed(req_q) |-> $past(issue))
-  else $error("request toggled without an issued command");
-
-  a_issue_when_idle :
-  assert property (issue |-> !pending && core_up)
-  else $error("command issued while one is pending or the clk side is in reset");
-
-  a_command_held_while_pending :
-  assert property (pending && !issue |=> $stable(cmd_q))
-  else $error("command changed while its request was outstanding");
-
-  a_one_request_outstanding :
-  assert property (pending |-> !issue)
-  else $error("second request issued before the acknowledge");
+  assert property ($changed(req_q) |-> $past(issue_q))
+  else $error("request toggled without a taken command");
 
   a_issue_toggles_once :
-  assert property (issue |=> $changed(req_q) && pending_q)
-  else $error("issued command did not toggle the request");
+  assert property (issue_q |=> $changed(req_q))
+  else $error("taken command did not toggle the request");
+
+  a_issue_when_idle :
+  assert property (issue_q |-> !pending && !pending_q && !complete_q && !load_q)
+  else $error("second request issued before the last result was loaded");
+
+  a_command_held_while_busy :
+  assert property (busy && !take |=> $stable(cmd_q))
+  else $error("command changed while its request was outstanding");
 
   // ==========================================================================
   // TAP reset
@@ -63,31 +65,48 @@ module ast_tdr_chk (
   assert property (!tdr_rst_n |=> $stable(req_q))
   else $error("request toggle changed during trst_n");
 
-  a_trst_keeps_pending :
-  assert property (!tdr_rst_n |=> $stable(pending_q))
-  else $error("pending flag changed during trst_n");
+  a_trst_keeps_completion :
+  assert property (!tdr_rst_n && complete_q |=> complete_q)
+  else $error("completion lost during trst_n");
 
-  a_no_issue_in_trst :
-  assert property (!tdr_rst_n |-> !issue && !drop)
-  else $error("command issued or dropped during trst_n");
-
-  a_complete_out_of_trst :
-  assert property (complete |-> tdr_rst_n)
-  else $error("acknowledge taken while the result flops were in reset");
+  a_no_take_in_trst :
+  assert property (!tdr_rst_n |-> !take && !issue_q && !drop && !load_q)
+  else $error("command taken or dropped, or result loaded, during trst_n");
 
   // ==========================================================================
   // Result and sticky bits
   // ==========================================================================
+  a_load_from_completion :
+  assert property (disable iff (!link_rst_n || !tdr_rst_n) load_q |-> $past(complete_q))
+  else $error("result loaded without a completion");
+
+  a_completion_loaded_once :
+  assert property (disable iff (!link_rst_n || !tdr_rst_n) load_q |=> !load_q && !complete_q)
+  else $error("completion loaded twice");
+
   a_valid_cleared_by_issue :
-  assert property (issue |=> !valid_q)
+  assert property (disable iff (!tdr_rst_n) issue_q |=> !valid_q)
   else $error("VALID still set after a new command");
 
-  a_valid_set_by_complete :
-  assert property (disable iff (!link_rst_n || !tdr_rst_n) complete && !issue |=> valid_q)
-  else $error("VALID not set by a completed command");
+  a_valid_set_by_load :
+  assert property (disable iff (!tdr_rst_n) load_q |=> valid_q)
+  else $error("VALID not set by a loaded result");
+
+  a_valid_rises_on_load :
+  assert property (disable iff (!tdr_rst_n) $rose(valid_q) |-> $past(load_q))
+  else $error("VALID set without a loaded result");
+
+  a_result_changes_on_load :
+  assert property (disable iff (!tdr_rst_n) $changed({error_q, rdata_q}) |-> $past(load_q))
+  else $error("RDATA or ERROR changed without a loaded result");
+
+  // NOT_READY falls only once VALID shows the command's result.
+  a_ready_with_result :
+  assert property (disable iff (!link_rst_n || !tdr_rst_n) $fell(busy) |-> valid_q)
+  else $error("NOT_READY fell before VALID was set");
 
   a_drop_sets_overrun :
-  assert property (disable iff (!link_rst_n || !tdr_rst_n) drop |=> overrun_q)
+  assert property (disable iff (!tdr_rst_n) drop |=> overrun_q)
   else $error("dropped command did not set OVERRUN");
 
   a_update_not_with_shift :
@@ -98,18 +117,16 @@ module ast_tdr_chk (
   assert property (disable iff (!tdr_rst_n) tdo == shift_q[0])
   else $error("tdo differs from register bit 0");
 
-  c_issue :
-  cover property (issue);
-  c_drop_pending :
-  cover property (drop && pending);
+  c_take :
+  cover property (take);
+  c_drop_busy :
+  cover property (drop && busy);
   c_drop_in_reset :
   cover property (disable iff (!tdr_rst_n) update && !core_up);
-  c_complete_and_issue :
-  cover property (complete && issue);
   c_trst_while_pending :
-  cover property (!tdr_rst_n && pending_q);
-  c_ack_during_trst :
-  cover property (!tdr_rst_n && pending_q && !pending);
+  cover property (!tdr_rst_n && pending);
+  c_completion_in_trst :
+  cover property (!tdr_rst_n && complete_q);
 
 endmodule
 
@@ -204,15 +221,21 @@ bind ast_tdr ast_tdr_chk u_tdr_chk (
     .capture   (capture),
     .shift     (shift),
     .update    (update),
-    .issue     (issue),
+    .take      (take),
     .drop      (drop),
+    .busy      (busy),
     .pending   (pending),
     .pending_q (pending_q),
-    .complete  (complete),
+    .complete_q(complete_q),
+    .command_q (command_q),
+    .issue_q   (issue_q),
+    .load_q    (load_q),
     .req_q     (req_q),
     .cmd_q     (cmd_q),
     .shift_q   (shift_q),
     .valid_q   (valid_q),
+    .error_q   (error_q),
+    .rdata_q   (rdata_q),
     .overrun_q (overrun_q),
     .tdo       (tdo)
 );
