@@ -548,6 +548,16 @@
     return CLK_FIRST_RISE + longint'(CLK_PERIOD) * index;
   endfunction
 
+  // A command's request toggles at the tck edge after its Update-DR, and the
+  // clk side's edges count from that issue edge.
+  function automatic longint issue_time(input longint update_time);
+    return update_time + 2 * tck_half;
+  endfunction
+
+  function automatic int first_edge_after_issue(input longint update_time);
+    return first_edge_after(issue_time(update_time));
+  endfunction
+
   task automatic tdr_scan(input logic [TDR_LEN-1:0] value, output logic [TDR_LEN-1:0] captured);
     int resets_before;
     @(negedge tck);
@@ -671,7 +681,7 @@
         wait (tdr_update === 1'b1);
         @(posedge tck);
         update_time = $time;
-        first_edge = first_edge_after(update_time);
+        first_edge = first_edge_after_issue(update_time);
         #(delay);
         // keep the reset off clk edges, where the reset pin checks would race it
         if ($time % (CLK_PERIOD / 2) == 0) #1;
@@ -763,10 +773,11 @@
   int tdr_trst_before_valid = 0;
   int tdr_trst_after_valid = 0;
 
-  // One START or PAUSE1 write per trial with trst_n pulled after its Update-DR. The handshake runs
-  // on, so the command reaches the bus once, at clk edge first_edge + 2 or first_edge + 3, and
-  // VALID loads at the third or fourth tck edge after that access. A trst_n that comes after VALID
-  // has loaded clears it again, and the capture then reads 0.
+  // One START or PAUSE1 write per trial with trst_n pulled after its Update-DR. A trst_n before
+  // the issue edge drops the command. After that edge the handshake runs on, so the command
+  // reaches the bus once, at clk edge first_edge + 2 or first_edge + 3, and VALID loads at the
+  // fifth or sixth tck edge after that access. A trst_n that comes after VALID has loaded clears
+  // it again, and the capture then reads 0.
   task automatic tdr_trst_trial(input string label, input bit start, input int delay);
     logic [TDR_LEN-1:0] command;
     logic [TDR_LEN-1:0] completed;
@@ -779,6 +790,8 @@
     int                 performed;
     int                 access_first;
     int                 access_last;
+    int                 want_rises;
+    bit                 dropped;
     longint             update_time;
     longint             reset_time;
     longint             valid_first;
@@ -802,6 +815,13 @@
     // first ready capture after the reset
     tdr_wait_ready(result);
     performed = hold_rise_edges.size() - rises_before;
+    if (reset_time == issue_time(update_time)) begin
+      repeat (200) @(posedge clk);
+      apb_read(start ? AST_REG_STATUS : AST_REG_PAUSE1, seen);
+      dropped = start ? hold_rise_edges.size() == rises_before : seen != value;
+    end else begin
+      dropped = reset_time < issue_time(update_time);
+    end
     access_first = first_edge + 2;
     access_last = first_edge + 3;
     if (start && performed > 0) begin
@@ -811,9 +831,14 @@
             "%s: START reached the bus at edge %0d, expected %0d to %0d", label, access_first,
             first_edge + 2, first_edge + 3));
     end
-    valid_first = tck_rise_after(update_time, edge_time(access_first), 3);
-    valid_last = tck_rise_after(update_time, edge_time(access_last), 4);
-    if (reset_time < valid_first) begin
+    valid_first = tck_rise_after(update_time, edge_time(access_first), 5);
+    valid_last = tck_rise_after(update_time, edge_time(access_last), 6);
+    if (dropped) begin
+      zone = "before the issue edge";
+      check(result == '0, $sformatf(
+            "%s: capture %011h after trst_n at %0d, expected 0 (issue edge %0d)", label, result,
+            reset_time, issue_time(update_time)));
+    end else if (reset_time < valid_first) begin
       zone = "before VALID";
       tdr_trst_before_valid++;
       check(result == completed, $sformatf(
@@ -832,16 +857,21 @@
             reset_time, completed));
     end
 
-    // performed once, never again
+    // performed once, never again, or dropped
+    want_rises = (start && !dropped) ? 1 : 0;
     if (start) begin
       if (performed == 1) wait_done_rise(done_before);
       repeat (200) @(posedge clk);
       apb_read(AST_REG_STATUS, seen);
-      check(st_done(seen) && st_pass(seen) && st_err(seen) == 0 && !st_busy(seen), $sformatf(
-            "%s: STATUS %08h after the run started across trst_n", label, seen));
+      if (!dropped)
+        check(st_done(seen) && st_pass(seen) && st_err(seen) == 0 && !st_busy(seen), $sformatf(
+              "%s: STATUS %08h after the run started across trst_n", label, seen));
     end else begin
       apb_read(AST_REG_PAUSE1, seen);
-      check(seen == value, $sformatf("%s: PAUSE1 %08h, expected %08h", label, seen, value));
+      if (dropped)
+        check(seen != value, $sformatf("%s: PAUSE1 %08h, the dropped write was performed", label,
+                                       seen));
+      else check(seen == value, $sformatf("%s: PAUSE1 %08h, expected %08h", label, seen, value));
       apb_write(AST_REG_PAUSE1, 32'h1);
       repeat (200) @(posedge clk);
       apb_read(AST_REG_PAUSE1, seen);
@@ -850,8 +880,9 @@
     $display("%s: Update-DR at %0d, reset at %0d, %s (%0d to %0d), hold_req rises %0d, capture %011h",
              label, update_time, reset_time, zone, valid_first, valid_last,
              hold_rise_edges.size() - rises_before, result);
-    check(hold_rise_edges.size() - rises_before == (start ? 1 : 0), $sformatf(
-          "%s: hold_req rose %0d times", label, hold_rise_edges.size() - rises_before));
+    check(hold_rise_edges.size() - rises_before == want_rises, $sformatf(
+          "%s: hold_req rose %0d times, expected %0d", label, hold_rise_edges.size() - rises_before,
+          want_rises));
   endtask
 
   // trst_n during a shift creates no command
@@ -947,7 +978,7 @@
   endtask
 
   // A second Update-DR five tck edges after a command. The first command reaches the bus at
-  // clk edge first + 2 at the earliest and VALID can load only at the third tck edge after that,
+  // clk edge first + 2 at the earliest and VALID can load only at the fifth tck edge after that,
   // so the second command must find NOT_READY high.
   task automatic test_tdr_overrun();
     logic [TDR_LEN-1:0] result;
@@ -963,8 +994,8 @@
     tdr_scan(tdr_command(1'b0, AST_REG_ID, 32'h0), result);
     first_update = tdr_update_time;
     tdr_one_bit_command();
-    earliest_valid = edge_time(first_edge_after(first_update) + 2);
-    earliest_valid = earliest_valid + 3 * (2 * tck_half) - ((earliest_valid - first_update) % (2 * tck_half));
+    earliest_valid = edge_time(first_edge_after_issue(first_update) + 2);
+    earliest_valid = earliest_valid + 5 * (2 * tck_half) - ((earliest_valid - first_update) % (2 * tck_half));
     $display("tdr_overrun: tck period %0d, Update-DR at %0d and %0d, earliest VALID edge %0d",
              2 * tck_half, first_update, tdr_update_time, earliest_valid);
     if (tdr_update_time >= earliest_valid) begin
@@ -1034,9 +1065,9 @@
             wait (tdr_update === 1'b1);
             @(posedge tck);
             update_time = $time;
-            first_edge = first_edge_after(update_time);
+            first_edge = first_edge_after_issue(update_time);
             a = first_edge + offset;
-            if (a - 2 >= first_edge) begin
+            if (a - 2 >= first_edge_after(update_time)) begin
               do @(posedge clk); while (edge_n < a - 2);
             end
             apb_write(AST_REG_CTRL, 32'h2);

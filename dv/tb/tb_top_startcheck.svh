@@ -7,8 +7,8 @@
   // --------------------------------------------------------------------------
   // Edges of the configuration writes that took effect since reset, newest
   // last. An APB write is known to the edge. A TDR write is kept as the window
-  // its Update-DR allows: two to three edges after the first clk edge, plus
-  // one edge of APB priority.
+  // its Update-DR allows: two to three edges after the first clk edge after
+  // the issue edge, plus one edge of APB priority.
   int config_edge_lo[$];
   int config_edge_hi[$];
 
@@ -54,7 +54,7 @@
   function automatic void note_tdr_access(input bit write, input logic [11:0] address,
                                           input logic error, input longint update_time);
     int first;
-    first = first_edge_after(update_time);
+    first = first_edge_after_issue(update_time);
     if (write && error === 1'b0 && is_config_register(address))
       note_config_write(first + 2, first + 4);
   endfunction
@@ -355,7 +355,7 @@
 
     apb_write(offset, value);
     if (bus_via_tdr) begin
-      write_lo = first_edge_after(tdr_command_time) + 2;
+      write_lo = first_edge_after_issue(tdr_command_time) + 2;
       write_hi = write_lo + 1;
     end else begin
       write_lo = apb_edge;
@@ -363,7 +363,7 @@
     end
     apb_write(AST_REG_CTRL, item.ctrl);
     if (bus_via_tdr) begin
-      request_lo = first_edge_after(tdr_command_time) + 2;
+      request_lo = first_edge_after_issue(tdr_command_time) + 2;
       request_hi = request_lo + 1;
     end else begin
       request_lo = apb_edge;
@@ -1112,7 +1112,7 @@
     first_hold  = holds.size();
     done_before = done_rise_count;
     tdr_scan(tdr_command(1'b1, AST_REG_CTRL, 32'h1), result);
-    first = first_edge_after(tdr_update_time);
+    first = first_edge_after_issue(tdr_update_time);
     tdr_wait_valid(result);
     wait_done_rise_until("mixed: TDR START after reset", done_before, first + 100_000, seen);
     @(posedge clk);
@@ -1140,7 +1140,7 @@
       begin
         int target;
         wait (tdr_update === 1'b1);
-        tdr_edge = first_edge_after($time + tck_half) + tdr_bus_delay;
+        tdr_edge = first_edge_after_issue($time + tck_half) + tdr_bus_delay;
         target   = tdr_edge + offset;
         if (target > first_edge_after($time) + 1) begin
           do @(posedge clk); while (edge_n < target - 2);

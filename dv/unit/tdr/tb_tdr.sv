@@ -250,6 +250,8 @@ module tb_tdr;
   // ==========================================================================
   logic reset_at_update = 1'b0;
   logic trst_at_update = 1'b0;
+  // tck edges after Update-DR at which trst_n falls, 1 ps after the edge
+  int trst_edges = 0;
 
   task automatic scan(input logic [TDR_W-1:0] din, output logic [TDR_W-1:0] dout);
     @(negedge tck);
@@ -267,7 +269,14 @@ module tb_tdr;
     tdr_update = 1'b1;
     @(posedge tck);
     if (reset_at_update) #1 rst_n = 1'b0;
-    if (trst_at_update) #1 trst_n = 1'b0;
+    if (trst_at_update) begin
+      fork
+        begin
+          repeat (trst_edges) @(posedge tck);
+          #1 trst_n = 1'b0;
+        end
+      join_none
+    end
     @(negedge tck);
     tdr_update = 1'b0;
     tdr_sel = 1'b0;
@@ -580,13 +589,13 @@ module tb_tdr;
   endtask
 
   // An acknowledge that arrives while trst_n is low must still be taken, so
-  // the test counts the edges at which that happens.
+  // the test counts the edges at which a completion waits for it.
   int acks_in_trst = 0;
   int accesses_at_trst = 0;
   int trst_falls = 0;
 
   always @(posedge tck) begin
-    if (!u_tdr.tdr_rst_n && u_tdr.pending_q && !u_tdr.pending) acks_in_trst++;
+    if (!u_tdr.tdr_rst_n && u_tdr.complete_q) acks_in_trst++;
   end
 
   always @(negedge trst_n) begin
@@ -595,7 +604,7 @@ module tb_tdr;
   end
 
   // trst_n pulse while a command is in flight, starting right after its
-  // Update-DR (before the clk side takes it) or just after its register bus
+  // issue edge (before the clk side takes it) or just after its register bus
   // access, and held for the given number of tck edges
   task automatic trst_mid_handshake(string what, logic after_access, int hold);
     logic [TDR_W-1:0] result;
@@ -617,6 +626,7 @@ module tb_tdr;
       check({what, ": performed before trst_n"}, accesses_at_trst, count_before + 1);
     end else begin
       trst_at_update = 1'b1;
+      trst_edges = 1;
       issue(cmd);
       trst_at_update = 1'b0;
       wait (trst_falls == falls_before + 1);
@@ -633,8 +643,28 @@ module tb_tdr;
     for (int n = 0; n < 3; n++) command_and_check({what, ", next command"}, random_command());
   endtask
 
+  // trst_n between Update-DR and the issue edge drops the command
+  task automatic trst_before_issue(int hold);
+    logic [TDR_W-1:0] result;
+    command_t cmd = '{write: 1'b1, addr: 10'h067, data: 32'hDEAD_0005};
+    int count_before = tdr_accesses;
+    banned.push_back(cmd);
+    trst_at_update = 1'b1;
+    trst_edges = 0;
+    scan(command_bits(cmd), result);
+    trst_at_update = 1'b0;
+    repeat (hold) @(negedge tck);
+    trst_n = 1'b1;
+    repeat (40) @(negedge clk);
+    check("trst before issue: not performed", tdr_accesses, count_before);
+    wait_result("trst before issue", 1'b0, result);
+    check("trst before issue: OVERRUN", seen_overrun, 1'b0);
+    command_and_check("after trst before issue", random_command());
+  endtask
+
   task automatic trst_scenarios(int long_hold);
     trst_mid_shift();
+    trst_before_issue(3);
     trst_mid_handshake("trst before take", 1'b0, 3);
     trst_mid_handshake("trst after access", 1'b1, 3);
     trst_mid_handshake("long trst before take", 1'b0, long_hold);
@@ -729,6 +759,155 @@ module tb_tdr;
   endtask
 
   // ==========================================================================
+  // Reset skew
+  // ==========================================================================
+  // A reset reaches its flops at slightly different times. Each case clears
+  // one flop SKEW ahead of a tck edge and asserts the reset SKEW after it.
+  // VALID may show only the result of a command performed on the bus, and a
+  // command reaches the bus whole or not at all. The forced flop is not the
+  // RTL's doing, so the tck side's checker is off from the command's
+  // Update-DR until the reset ends.
+  localparam int SKEW = 200;
+  localparam int SKEW_TCK_HALF = 1000;
+  localparam int SKEW_EDGES = 45;
+  localparam logic [9:0] OLD_WORD = 10'h0A0;
+  localparam logic [9:0] NEW_WORD = 10'h0A1;
+  localparam logic [31:0] OLD_DATA = 32'hDEAD_BEEF;
+  localparam logic [31:0] NEW_DATA = 32'h600D_F00D;
+
+  // handshake flops cleared by the clk side's reset
+  localparam int LINK_FLOPS = 5;
+  // shift register fields cleared ahead of trst_n
+  localparam int SHIFT_FIELDS = 4;
+
+  int skew_cases = 0;
+  int skew_performed = 0;
+  logic [TDR_W-1:0] shift_cleared;
+
+  task automatic clear_link_flop(int flop);
+    case (flop)
+      0: force u_tdr.req_q = 1'b0;
+      1: force u_tdr.pending_q = 1'b0;
+      2: force u_tdr.u_ack_sync.meta_q = 1'b0;
+      3: force u_tdr.u_ack_sync.sync_q = 1'b0;
+      default: force u_tdr.complete_q = 1'b0;
+    endcase
+  endtask
+
+  task automatic release_link_flops();
+    release u_tdr.req_q;
+    release u_tdr.pending_q;
+    release u_tdr.u_ack_sync.meta_q;
+    release u_tdr.u_ack_sync.sync_q;
+    release u_tdr.complete_q;
+  endtask
+
+  // polls until ready and checks the result against the bus
+  task automatic check_skew_result(string what, int count_before, logic [31:0] new_rdata,
+                                   logic [31:0] old_rdata);
+    logic [TDR_W-1:0] result;
+    int performed;
+    int polls = 0;
+    seen_core_reset = 1'b0;
+    do begin
+      scan({TDR_W{1'b0}}, result);
+      seen_core_reset |= result[CORE_RESET_BIT];
+      polls++;
+    end while (result[NOT_READY_BIT] && polls < 400);
+    performed = tdr_accesses - count_before;
+    check({what, ": ready"}, result[NOT_READY_BIT], 1'b0);
+    check({what, ": performed at most once"}, performed <= 1, 1'b1);
+    if (performed == 0) void'(expect_queue.pop_back());
+    skew_performed += performed;
+    if (result[VALID_BIT]) begin
+      check({what, ": VALID of a performed command"}, performed, 1);
+      check({what, ": RDATA with VALID"}, result[31:0], new_rdata);
+    end else begin
+      check({what, ": RDATA kept"}, result[31:0], old_rdata);
+    end
+    skew_cases++;
+  endtask
+
+  // rst_n with one handshake flop cleared ahead, at tck edge U + edges
+  task automatic skew_core_reset(int flop, int edges);
+    logic [TDR_W-1:0] result;
+    command_t old_read = '{write: 1'b0, addr: OLD_WORD, data: 32'h0};
+    command_t new_read = '{write: 1'b0, addr: NEW_WORD, data: 32'h0};
+    string what = $sformatf("rst_n skew, flop %0d, edge U+%0d", flop, edges);
+    int count_before;
+    command_and_check({what, ", older read"}, old_read);
+    count_before = tdr_accesses;
+    expect_command(new_read);
+    $assertoff(0, u_tdr.u_tdr_chk);
+    scan(command_bits(new_read), result);
+    repeat (edges - 1) @(negedge tck);
+    #(tck_half - SKEW);
+    clear_link_flop(flop);
+    #(2 * SKEW);
+    rst_n = 1'b0;
+    #(SKEW);
+    release_link_flops();
+    release_rst();
+    @(posedge u_tdr.core_up);
+    $asserton(0, u_tdr.u_tdr_chk);
+    check_skew_result(what, count_before, NEW_DATA, OLD_DATA);
+    check({what, ": CORE_RESET"}, seen_core_reset, 1'b1);
+    command_and_check({what, ", next command"}, random_command());
+  endtask
+
+  // trst_n with part of the shift register cleared ahead, at Update-DR
+  task automatic skew_trst_update(int field);
+    logic [TDR_W-1:0] result;
+    logic [TDR_W-1:0] mask;
+    command_t cmd = '{write: 1'b1, addr: 10'h0B0 + 10'(field), data: $urandom() | 32'h1};
+    string what = $sformatf("trst_n skew at Update-DR, field %0d", field);
+    int count_before = tdr_accesses;
+    logic [31:0] shadow_before = shadow[cmd.addr];
+    case (field)
+      0: mask = {{(TDR_W - 32) {1'b1}}, 32'h0};
+      1: mask = {{(TDR_W - 42) {1'b1}}, 10'h0, 32'hFFFF_FFFF};
+      2: mask = {1'b1, 1'b0, 42'h3FF_FFFF_FFFF};
+      default: mask = {1'b0, 43'h7FF_FFFF_FFFF};
+    endcase
+    expect_command(cmd);
+    $assertoff(0, u_tdr.u_tdr_chk);
+    fork
+      scan(command_bits(cmd), result);
+      begin
+        wait (tdr_update);
+        #(tck_half - SKEW);
+        shift_cleared = u_tdr.shift_q & mask;
+        force u_tdr.shift_q = shift_cleared;
+        #(2 * SKEW);
+        trst_n = 1'b0;
+        #(SKEW);
+        release u_tdr.shift_q;
+      end
+    join
+    repeat (3) @(negedge tck);
+    trst_n = 1'b1;
+    @(posedge u_tdr.tdr_rst_n);
+    $asserton(0, u_tdr.u_tdr_chk);
+    repeat (40) @(negedge clk);
+    check_skew_result(what, count_before, 32'h0, 32'h0);
+    if (tdr_accesses == count_before) shadow[cmd.addr] = shadow_before;
+    command_and_check({what, ", next command"}, random_command());
+  endtask
+
+  task automatic reset_skew();
+    tck_half = SKEW_TCK_HALF;
+    repeat (4) @(negedge tck);
+    mem[OLD_WORD] = OLD_DATA;
+    shadow[OLD_WORD] = OLD_DATA;
+    mem[NEW_WORD] = NEW_DATA;
+    shadow[NEW_WORD] = NEW_DATA;
+    for (int flop = 0; flop < LINK_FLOPS; flop++) begin
+      for (int edges = 1; edges <= SKEW_EDGES; edges++) skew_core_reset(flop, edges);
+    end
+    for (int field = 0; field < SHIFT_FIELDS; field++) skew_trst_update(field);
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
   initial begin
@@ -766,15 +945,19 @@ module tb_tdr;
     first_cycle_after_rst();
     first_cycle_after_trst();
 
+    reset_skew();
     overrun_pending();
     traffic("tck 40x faster", 130, 20);
 
     repeat (50) @(negedge clk);
     check("every expected command performed", expect_queue.size(), 0);
     check("an acknowledge arrived during trst_n", acks_in_trst > 0, 1'b1);
+    check("some skewed resets found the command performed", skew_performed > 0, 1'b1);
+    check("some skewed resets found the command not performed", skew_performed < skew_cases,
+          1'b1);
     $display(
-        "tdr: %0d TDR commands, %0d APB transfers, %0d meetings, %0d edges holding an acknowledge in trst_n, %0d checks",
-        tdr_commands, apb_transfers, meets, acks_in_trst, checks);
+        "tdr: %0d TDR commands, %0d APB transfers, %0d meetings, %0d edges holding an acknowledge in trst_n, %0d skewed resets (%0d performed), %0d checks",
+        tdr_commands, apb_transfers, meets, acks_in_trst, skew_cases, skew_performed, checks);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
