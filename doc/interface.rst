@@ -1068,36 +1068,47 @@ Bits   Field        Result (shifted out)
 Handshake
 ---------
 
-A command with CMD set is issued at Update-DR when NOT_READY is low. It
-toggles a request flop and loads a 43-bit command register, which holds
-DATA, ADDR and WRITE until the next issued command. The request toggle
-crosses to clk through ``ast_sync``. When the synchronized toggle differs from
-the last one taken, the clk side samples the command register once and raises
-its register bus request. The command fields are stable at that point, because
-no new command is issued before the acknowledge.
+A command with CMD set is taken at Update-DR when NOT_READY is low. It loads
+a 43-bit command register, which holds DATA, ADDR and WRITE until the next
+taken command. The command is issued at the next ``tck`` edge, the issue edge,
+where a request flop toggles. The request toggle crosses to clk through
+``ast_sync``. When the synchronized toggle differs from the last one taken,
+the clk side samples the command register once and raises its register bus
+request. The command fields are stable at that point, because no new command
+is taken before VALID is set.
 
 The register bus request is granted in the first cycle without an APB access
 phase, so it waits one cycle at most. In the grant cycle the clk side performs
 the access, stores the read data and the error bit in response registers and
 toggles the acknowledge flop. The acknowledge crosses to tck through
 ``ast_sync``. The edge after the synchronized acknowledge equals the request
-toggle loads RDATA and ERROR from the response registers and sets VALID.
-NOT_READY stays high up to that edge, so a capture never shows NOT_READY low
-with the VALID of an older command.
+toggle marks the command complete, the next edge passes the completion to the
+result flops, and the edge after that loads RDATA and ERROR from the response
+registers and sets VALID. NOT_READY stays high from Update-DR up to that edge,
+so a capture never shows NOT_READY low with the VALID of an older command.
 
-Every issued command is performed exactly once. From Update-DR to the register
-bus access the latency is two to three ``clk`` edges of synchronization plus
-one edge to take the request and at most one edge of APB priority. The
-acknowledge then needs two to three ``tck`` edges plus one. A tester polls
-with CMD 0 until NOT_READY is low.
+Every issued command is performed exactly once. From the issue edge to the
+register bus access the latency is two to three ``clk`` edges of
+synchronization plus one edge to take the request and at most one edge of APB
+priority. The acknowledge then needs two to three ``tck`` edges plus three.
+A tester polls with CMD 0 until NOT_READY is low.
+
+Either reset can assert at a ``tck`` edge, and its clear reaches the flops of
+its domain at slightly different times. Each decision that crosses between the
+flops of ``trst_n`` and those of ``rst_n`` is therefore taken in one flop, and
+the flops that act on it follow one edge later. These decisions are the take
+or drop of a command at Update-DR, the toggle at the issue edge and the load of
+a completion. A reset at such an edge gives one of the outcomes given for the
+edges before and after it, and never a mixture. This holds while the skew of
+each reset tree is less than one ``tck`` period.
 
 The result and sticky bits behave as follows.
 
-* VALID is cleared when a command is issued and set when it completes. A
+* VALID is cleared at the issue edge and set when the command completes. A
   command dropped by a reset of the clk side leaves VALID at 0. Otherwise VALID
   and RDATA keep their values through ``rst_n``.
 * A command with CMD set at Update-DR while NOT_READY is high is dropped. It
-  never reaches the register bus, and it sets OVERRUN.
+  never reaches the register bus, and it sets OVERRUN at the next edge.
 * CORE_RESET is set at every ``tck`` edge at which the clk side is seen in
   reset, and it also reads 1 while the clk side is seen in reset. The first
   capture at which the clk side is seen out of reset therefore shows 1, and the
@@ -1111,8 +1122,9 @@ Resets of the TDR
 ``trst_n`` is synchronized to ``tck`` and ``rst_n`` to ``clk``, both asserted
 asynchronously. The clk side's synchronized reset is also brought into the tck
 domain through a reset synchronizer of its own. The handshake (request toggle
-and its pending flag on the tck side, last taken toggle and acknowledge toggle
-on the clk side, and the toggle synchronizers) is reset by ``rst_n`` only, on
+with its pending and completion flags on the tck side, last taken toggle and
+acknowledge toggle on the clk side, and the toggle synchronizers) is reset by
+``rst_n`` only, on
 both sides at the same instant, so both toggles restart from 0 and no command
 is replayed or created. ``trst_n`` does not touch the handshake, so a command
 issued before it is neither lost nor repeated.
@@ -1125,14 +1137,17 @@ Reset                  Effect on the TDR
 ``rst_n`` low          A command not yet performed is dropped, and an access
                        already requested on the register bus is withdrawn.
                        NOT_READY reads 1 and commands at Update-DR are dropped
-                       with OVERRUN. CORE_RESET is set. The shift register,
-                       VALID, RDATA, ERROR and OVERRUN are kept.
+                       with OVERRUN. A command taken at the edge at which the
+                       reset is seen is dropped without OVERRUN. CORE_RESET is
+                       set. The shift register, VALID, RDATA, ERROR and
+                       OVERRUN are kept.
 ``rst_n`` high again   The tck side sees the clk side out of reset two or three
                        ``tck`` edges after the clk domain leaves reset. A
-                       command issued from that edge on is performed once.
+                       command taken from that edge on is performed once.
 ``trst_n`` low         The shift register, VALID, RDATA, ERROR and the sticky
                        bits are cleared, and Capture, Shift and Update are
-                       ignored. A command already issued stays pending, is
+                       ignored. A command whose issue edge has not yet come
+                       is dropped. A command already issued stays pending, is
                        performed exactly once on the register bus, and its
                        acknowledge is taken normally, which loads RDATA and
                        ERROR and sets VALID.
@@ -1145,7 +1160,7 @@ Reset                  Effect on the TDR
 =====================  =========================================================
 
 The command register has no reset. It is read by the clk side only after a
-request toggle that was issued after it was loaded.
+request toggle that was issued one edge after it was loaded.
 
 Requests that meet
 ==================
