@@ -445,8 +445,9 @@ field in frame f + 2, at the offset in effect when frame f + 2 passes.
 Frames are counted as they pass the host, shift and capture frames alike,
 across patterns and packets, and also while the host is disabled. A frame
 whose frame f - 2 did not shift carries zeros there. A field that ends
-beyond the frame receives zeros in the part of its first CH bits that lies
-inside the frame. The rest of the field and the frame pass unchanged. A
+beyond the frame still receives the response in the part of its first CH bits
+that lies inside the frame. The rest of the field and the frame pass
+unchanged. A
 tester therefore sends two frames after the last pattern to collect its
 last responses.
 
@@ -484,7 +485,8 @@ the next one's, which ``C·P ≥ T`` guarantees. Gaps only lengthen frames.
 ``scan_en`` is low in the settle, capture and wait phases of the first table
 rows and while the host is disabled, and high otherwise, including the final
 settle. It follows ENABLE from the cycle after the SH_CTRL write takes
-effect. Disabling a host ends its sequence. After enabling a host the tester
+effect. Disabling a host ends its sequence, and a sequence ended this way
+sets no CAPTURE_ERR. After enabling a host the tester
 waits S cycles before the first shift frame ends.
 
 A sequence keeps the S and Q that SH_CAPTURE holds in cycle t + 1, its
@@ -538,8 +540,9 @@ an enable bit and IO_W bits of IO index. Bits RW and above are 0 and are
 ignored when written. The row of a word address is address bits
 ``log2(CMUX)`` to ``log2(CMUX) + ROW_W - 1``, and higher address bits are
 ignored. A LO half written alone is held until the HI write, and the held
-value is the last LO write since reset (0 after reset). RH_REP_LO and
-RH_LOAD_LO read the register, not the held value.
+value is the last LO write since reset (0 after reset). RH_REP and RH_LOAD
+each hold their own LO value. RH_REP_LO and RH_LOAD_LO read the register,
+not the held value.
 
 Spare row i drives ``rep_row_en`` and ``rep_row_addr``, spare IO i drives
 ``rep_col_en`` and ``rep_col_io``, and a disabled spare drives zeros. The
@@ -686,9 +689,10 @@ host) sets NODE_ERR. A record carries the slot's RWMAX-bit repair word with
 zeros above it.
 
 ``load_active`` is high during reset and from the first cycle of a load
-until the cycle in which ``repair_done`` rises, so ingress words are dropped
-until the cycle before ``repair_done`` rises and accepted from that cycle
-on. ``repair_done`` rises in the cycle in which the last word of the APPLY
+until the cycle in which ``repair_done`` rises. For a load that starts in
+cycle f and takes L cycles, ingress words are dropped up to cycle f + L - 1
+and accepted from cycle f + L, in which ``repair_done`` is 1.
+``repair_done`` rises in the cycle in which the last word of the APPLY
 packet is on ``out_data``. The first injected word comes in the second
 cycle of the load, and gaps in the injected stream occur only while the next
 slot is read. Each repair register therefore changes once per load, to its
@@ -787,7 +791,8 @@ only.
 The formula for c(j) holds in every row for j up to 2, and beyond that as
 long as no read is held back. The check and the read-back request the fuse
 words in order, one per cycle, the check from cycle e + 3 and the read-back
-from the second cycle after the last hold. A slot is read at least three
+from the second cycle after the last hold. The read-back requests the words
+of slot E + k and may request the next fuse word, never one past the last. A slot is read at least three
 cycles after the word of its last bit is returned and at least one cycle
 after the previous slot. No word is requested in cycle r when the bits of
 the words requested before r, counted from the first bit of the first slot
