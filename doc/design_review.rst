@@ -65,7 +65,7 @@ The findings of the first review are listed below.
    * - DR8
      - rst_n alone reset the clk half of the serial register's toggle handshake, so the last START or FAIL_POP was replayed after reset.
      - high
-     - Either reset restarts both halves of the serial register's handshake from 0, so no command is replayed or created, and CORE_RESET is set.
+     - rst_n restarts both halves of the serial register's handshake from 0, so no command is replayed or created, and CORE_RESET is set. trst_n leaves the handshake alone, so an issued command is performed exactly once.
      - top.dr8, top.tdr_resets, unit.tdr
    * - DR9
      - A registered program check lagged one cycle, so a write of PAUSE0 = 0 followed at once by a start ran a 2^32-cycle pause.
