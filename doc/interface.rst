@@ -264,7 +264,8 @@ Register map
 Registers are 32 bits wide at word-aligned byte addresses. Reserved bits read
 as 0 and writes to them are ignored. ``pstrb`` selects the bytes written. A
 write whose strobes cover no implemented bit has no effect. Reads have no side
-effect.
+effect. A read returns the registers as they stand in its access phase, after
+the edge before its access edge.
 
 ``pslverr`` is raised, and the write has no effect, for a write to an address
 that is not in the map, a write to a read-only register, and a write to a
@@ -351,8 +352,9 @@ Bits   Field        Access  Description
 =====  ===========  ======  ======================================================
 
 A write with START and new MODE or TRANSPARENT values starts with the new
-values. When START, ABORT and CONTINUE are written together, only START acts
-if the block is idle, and only ABORT acts if it is busy.
+values. When START and ABORT are written together, with or without CONTINUE,
+only START acts if the block is idle, and only ABORT acts if it is busy. ERR
+is then left unchanged.
 
 STATUS
 ------
@@ -373,7 +375,7 @@ Bits   Field        Description
 6      ABORTED      the last run was ended by ABORT
 7      FAIL_SEEN    a failing read was compared in this run
 11:8   ERR          code of the last refused start, 0 after an accepted start
-14:12  GROUP        group of the pass in progress or of the last pass
+14:12  GROUP        the group whose ``hold_req`` was raised last
 15     TIMEOUT      a grant timeout left a group untested in this run
 20:16  FIFO_COUNT   records in the fail FIFO, 0 to 16
 =====  ===========  ==============================================================
@@ -381,6 +383,12 @@ Bits   Field        Description
 PASS is 1 only when DONE is 1, the run was neither aborted nor refused, no
 port is set in UNTESTED and FAIL_SEEN is 0. A run in transparent mode also
 needs TR_STATUS.MISMATCH to be 0.
+
+FAIL_SEEN and OVERFLOW are set at the stage F edge of the record that sets
+them (see Pipeline and exact timing), and TIMEOUT at the timeout edge
+``h + T``. STOPPED and WAIT_DRAIN are set at the stage F edge of the last
+issued op. STOPPED clears at the CONTINUE edge ``c`` and WAIT_DRAIN at the
+rerun edge.
 
 Other registers
 ---------------
@@ -676,14 +684,27 @@ Orders 4 and 5 need a power-of-two row count. In the 2^i order ``i`` runs from
 0 to ``A - 1``. A residue with no address below N is skipped without a cycle.
 
 The automaton has ``A`` cells with a hybrid rule-90/150 vector from a constant
-table (one vector per width from 4 to 16, each with a primitive characteristic
-polynomial). Cell ``m`` of the next state is
+table, one vector per width from 4 to 16. Cell ``m`` of the next state is
 ``x[m-1] XOR x[m+1] XOR (rule[m] AND x[m])``, with missing neighbours 0. The
 sequence starts at 0 (inserted), then the seed state with only cell 0 set, and
 steps forward until every non-zero state has been visited. Cells map to
 address bits alternately: even cells to row bits and odd cells to column bits,
 lowest first, and once one side runs out the remaining cells take the other
 side's remaining bits in order.
+
+The rule vectors are these, with bit ``m`` set for a rule-150 cell. Each has
+period ``2^A - 1`` from state 1, so its characteristic polynomial is
+primitive.
+
+=====  ======  =====  ======  =====  ======
+Width  Rule    Width  Rule    Width  Rule
+=====  ======  =====  ======  =====  ======
+4      0x5     9      0x1     14     0x1
+5      0x1     10     0x42    15     0x4
+6      0x1     11     0x1     16     0x50
+7      0x4     12     0x44
+8      0x6     13     0x10
+=====  ======  =====  ======  =====  ======
 
 Data
 ====
@@ -810,7 +831,9 @@ edge ``x + 1`` or later. Ops already issued complete and are logged. Every
 held port is released at edge ``x + Lg + 4`` (the current group's Lg), and
 DONE, ABORTED and UNTESTED are written there with PASS low. This holds in
 every busy state, including the wait for a grant, a pause, STOPPED and
-WAIT_DRAIN. ABORT while idle has no effect.
+WAIT_DRAIN. After an ABORT no grant is taken, so a port that was not granted
+before the ABORT's edge stays in functional mode. ABORT while idle has no
+effect.
 
 Stop-on-fail
 ------------
@@ -822,6 +845,8 @@ issued complete and their records are stored while slots remain. When the
 last issued op has been logged, STOPPED is set and RESUME is latched: the
 position of the first record not stored in this pass, or, if none was dropped,
 op number one above the last issued op with port 0. The group stays held.
+RESUME is latched at the stage F edge of the first record that finds no slot,
+or else at the edge that sets STOPPED or WAIT_DRAIN.
 
 CONTINUE written at edge ``c`` while STOPPED loads SKIP from RESUME, clears
 STOPPED and the pass's RESUME, and reruns the group's pass from entry 0 with
@@ -845,7 +870,9 @@ A rerun does not start from the content the first pass met at the resume
 point. The method assumes that every cell whose fault decides a read at or
 after the resume point has been rewritten by the program before that read.
 March programs that begin with a write element meet this assumption for
-static faults.
+faults of one cell. A coupling fault whose aggressor changes in the first
+write element depends on the content before the pass, and a rerun can miss
+its failing reads.
 
 Normal mode
 -----------
@@ -936,7 +963,7 @@ twice. In normal mode every failing read is counted, including those after
 OVERFLOW. Counters update at the edge after a record's stage F edge, because
 they take the FIFO's registered stored flags. An accepted start does not clear
 the counters. COUNT_CLEAR does, takes effect at its write edge, and also drops
-a record that would be counted at that edge. IO_SELECT
+the records whose stage F edge is that edge or the edge before it. IO_SELECT
 written while busy is refused.
 
 The MISR is 72 bits. Its forward step with input word ``d`` is
@@ -946,16 +973,19 @@ bits, where P holds the low terms of the primitive polynomial
 inverse step is exact: with ``t = s' XOR d``, ``s[71] = t[0]`` and
 ``s = ((t XOR (t[0] ? P : 0)) >> 1)`` with bit 71 set to ``t[0]``. Read data
 enters the MISR zero-extended to 72 bits. MISR0 to MISR2 show the state at the
-end of the last transparent element.
+end of the last transparent element. They change at the stage K edge of the
+element's last read.
 
 Transparent mode
 ================
 
 The transparent test checks one port's slice of S consecutive words while
 the memory keeps its content. TR_CTRL holds the port in bits 2:0 and the size
-code in bits 6:4 (S = 16 << code, codes 0 to 4). TR_BASE holds the slice base
-(a multiple of S, lower bits are ignored and read 0). PORT_EN, LOOP and PAUSE
-registers are not used. Only the selected port is held. A run with
+code in bits 6:4 (S = 16 << code, codes 0 to 4). TR_BASE holds the slice base,
+a multiple of S. Its bits below the S that TR_CTRL holds at the time are
+ignored and read 0. PORT_EN, LOOP and PAUSE registers are not used. Only the
+selected port is held, and it counts as the enabled port for UNTESTED. A run
+with
 CTRL.TRANSPARENT set goes through these steps.
 
 1. It holds the port. The window starts at the grant edge ``g``.
@@ -979,7 +1009,8 @@ CTRL.TRANSPARENT set goes through these steps.
    sets FAIL_SEEN and stores one fail record: port, the slice base as address,
    the signature difference (final state XOR expected) as failing bits, the
    element's entry, op index 0, loop counters 0 and the op number of the
-   element's last read.
+   element's last read. MISMATCH is set at the stage K edge of that read, and
+   the record is stored at its stage F edge.
 5. It releases the port at edge ``r`` and, at the same edge, advances TR_BASE
    by S, or sets it to 0 when the next slice would not fit below the port's
    WORDS. A run ended by ABORT before the grant or by the grant timeout leaves
@@ -1008,6 +1039,7 @@ with code 8. Content polarity is tracked from 0 through the program.
 * A read's polarity equals the current content polarity.
 * A write sets the content polarity to its own.
 * The content polarity is 0 after the last element.
+* The size code is 0 to 4 and the port is below the port count.
 * S is at most the port's WORDS, the slice (TR_BASE with the bits below S
   cleared, plus S) ends at or below the port's WORDS, and MODE is 0.
 
@@ -1018,8 +1050,9 @@ when it completed with MISMATCH 0.
 
 ABORT before the grant ends the run at once, as in a march run. ABORT after
 the grant is held until the transparent run ends, because the run is bounded
-and stopping mid-march would leave inverted words. An ``rst_n`` during the
-hold leaves the slice content undefined.
+and stopping mid-march would leave inverted words. An ABORT held until the
+end sets ABORTED, with PASS 0. An ``rst_n`` during the hold leaves the slice
+content undefined.
 
 An ABORT that acts at the grant edge ``g`` counts as before the grant. This is
 the case for an ABORT held by a pending transparent start when ``hold_ack`` is
@@ -1193,7 +1226,14 @@ functional request while the port is held     blocked, BLOCKED set, no test resu
 functional request before the grant           served, the master still owns the SRAM
 grant and timeout at the same edge            grant
 por_start rising while busy                   refused with BUSY
-COUNT_CLEAR at an edge that counts a fail     clear wins, the fail is not counted
+COUNT_CLEAR at the stage F edge of a failing   clear wins, the fail is not counted
+read or at the edge after it
+FAIL_POP with FIFO_COUNT 0 before the edge    the pop has no effect
+and a record pushed at that edge
+functional request blocked at the edge of a   the bit stays set
+BLOCKED write that clears its bit
+ABORT and a grant timeout at the same edge    ABORT, TIMEOUT stays 0, every enabled port of the
+                                              group is UNTESTED
 ============================================  ===================================================
 
 Integration with memory repair
