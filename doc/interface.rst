@@ -353,8 +353,8 @@ Bits   Field        Access  Description
 
 A write with START and new MODE or TRANSPARENT values starts with the new
 values. When START and ABORT are written together, with or without CONTINUE,
-only START acts if the block is idle, and only ABORT acts if it is busy. ERR
-is then left unchanged.
+only START acts if the block is idle. Only ABORT acts if it is busy, and ERR
+is left unchanged.
 
 STATUS
 ------
