@@ -88,6 +88,8 @@ module ast_sequencer_chk (
   logic [32:0] op_gap;
   // an ABORT acted since the last pass start
   logic        abort_seen;
+  // an ABORT acted at the last edge
+  logic        abort_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -98,16 +100,21 @@ module ast_sequencer_chk (
       pass_has_op <= 1'b0;
       op_gap      <= 33'd0;
       abort_seen  <= 1'b0;
+      abort_last  <= 1'b0;
     end else begin
       if (op_valid_is) since_op <= 8'd0;
       else if (since_op != 8'hFF) since_op <= since_op + 8'd1;
 
-      // An ABORT or a stop may cut a pause short, and no op ends it then.
-      if (take_pause) begin
+      // An ABORT or a stop may cut a pause short, and no op ends it then. A
+      // pause taken at the edge x where an ABORT acts is never run, so it is
+      // not opened. An op may still load stage I at x and is seen at x + 1,
+      // so an ABORT closes an open pause one edge after x, and that op ends
+      // the pause as any other.
+      if (take_pause && !abort_now) begin
         pause_open <= 1'b1;
         pause_len  <= head_pause_sel ? cfg_pause1 : cfg_pause0;
         pause_gap  <= 32'd0;
-      end else if (pause_open && (op_valid_is || abort_now || halt_issue || pass_start)) begin
+      end else if (pause_open && (op_valid_is || abort_last || halt_issue || pass_start)) begin
         pause_open <= 1'b0;
       end else if (pause_open) begin
         pause_gap <= pause_gap + 32'd1;
@@ -121,6 +128,8 @@ module ast_sequencer_chk (
 
       if (pass_start) abort_seen <= 1'b0;
       else if (abort_now) abort_seen <= 1'b1;
+
+      abort_last <= abort_now;
     end
   end
 
