@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_top_cover.svh : serial register ratios, ABORT states and pop meets
+// tb_top_cover.svh : serial register ratios, ABORT cases and pop meets
 // ============================================================================
 
   // --------------------------------------------------------------------------
@@ -154,6 +154,153 @@
   endtask
 
   // --------------------------------------------------------------------------
+  // ABORT at each edge of a pause
+  // --------------------------------------------------------------------------
+  // The ABORT is written at each edge from the one that takes the pause to the
+  // one where the next op loads stage I. That op still issues and no later one
+  // does. A checked run of the same program follows each ABORT without reset.
+  localparam int ABORT_PAUSE_MAX = 3;
+  localparam int FOLLOW_PAUSES = 6;
+  localparam int FOLLOW_PAUSE[FOLLOW_PAUSES] = '{1, 300, 2, 64, 3, 255};
+
+  // ABORT with its access edge at x
+  task automatic abort_at_edge(input string label, input int x, input int ops_expected);
+    int          holds_before;
+    int          done_before;
+    int          release_edge;
+    logic [31:0] status;
+    logic [31:0] untested;
+    holds_before = holds.size();
+    done_before  = done_rise_count;
+    release_edge = x + group_lat(0) + 4;
+    wait_edge(x - 2);
+    apb_write(AST_REG_CTRL, CTRL_ABORT);
+    abort_x = apb_edge;
+    check(apb_edge == x, $sformatf("%s: ABORT at %0d, expected at %0d", label, apb_edge, x));
+    wait_done_rise(done_before);
+    @(posedge clk);
+    check(holds.size() == holds_before + 1, $sformatf("%s: %0d releases after ABORT", label,
+                                                      holds.size() - holds_before));
+    if (holds.size() == holds_before + 1)
+      check(holds[$].r == release_edge, $sformatf(
+            "%s: release at %0d, expected ABORT edge %0d + Lg %0d + 4 = %0d", label, holds[$].r,
+            x, group_lat(0), release_edge));
+    check(done_rise_edge == release_edge, $sformatf(
+          "%s: DONE rose at %0d, expected %0d", label, done_rise_edge, release_edge));
+    check(mem_op_edges[0].size() == ops_expected, $sformatf(
+          "%s: %0d memory ops, expected %0d", label, mem_op_edges[0].size(), ops_expected));
+    if (mem_op_edges[0].size() > 0)
+      check(mem_op_edges[0][$] <= x + 2, $sformatf(
+            "%s: memory op at %0d, after the op of the ABORT edge %0d", label, mem_op_edges[0][$],
+            x));
+    apb_read(AST_REG_STATUS, status);
+    apb_read(AST_REG_UNTESTED, untested);
+    check(st_done(status) && !st_pass(status) && !st_busy(status) && status[ABORTED_BIT] &&
+          !status[STOPPED_BIT] && !status[WAIT_DRAIN_BIT], $sformatf(
+          "%s: STATUS %08h after ABORT", label, status));
+    check(untested[7:0] == port_count_mask(), $sformatf("%s: UNTESTED %08h", label, untested));
+    check(done === 1'b1 && pass === 1'b0, $sformatf("%s: done %b pass %b pins", label, done, pass));
+  endtask
+
+  // checked run after an ABORT
+  task automatic follow_run(input string label, input logic [31:0] entries[16], input bit lead,
+                            input int pause_cycles);
+    int words;
+    int ops;
+    int last_release;
+    words = port_words(0);
+    abort_x = -1;
+    apb_write(AST_REG_PAUSE0, pause_cycles);
+    model_program(entries, pause_cycles, 1);
+    ops = program_ops(0);
+    check(ops == 2 * words, $sformatf(
+          "%s: model has %0d ops, expected %0d", label, ops, 2 * words));
+    exp_active = 1'b1;
+    mem_op_edges[0].delete();
+    run_and_check(label, 0, last_release);
+    check(last_release == holds[$].g + ops + pause_cycles + group_lat(0) + 4, $sformatf(
+          "%s: release at %0d, grant at %0d, expected g + K %0d + P %0d + Lg %0d + 4", label,
+          last_release, holds[$].g, ops, pause_cycles, group_lat(0)));
+    check(mem_op_edges[0].size() == ops, $sformatf(
+          "%s: %0d memory ops, expected %0d", label, mem_op_edges[0].size(), ops));
+    if (mem_op_edges[0].size() == ops) begin
+      if (lead) begin
+        check(mem_op_edges[0][0] == holds[$].g + 3 + pause_cycles, $sformatf(
+              "%s: first op at %0d, expected grant %0d + 3 + P %0d", label, mem_op_edges[0][0],
+              holds[$].g, pause_cycles));
+      end else begin
+        check(mem_op_edges[0][0] == holds[$].g + 3, $sformatf(
+              "%s: first op at %0d, expected grant %0d + 3", label, mem_op_edges[0][0],
+              holds[$].g));
+        check(mem_op_edges[0][words] - mem_op_edges[0][words-1] == pause_cycles + 1, $sformatf(
+              "%s: ops around the pause %0d edges apart, expected %0d", label,
+              mem_op_edges[0][words] - mem_op_edges[0][words-1], pause_cycles + 1));
+      end
+    end
+  endtask
+
+  task automatic test_abort_pause_edges();
+    logic [31:0] entries[16];
+    string       label;
+    int          words;
+    int          runs;
+    int          s;
+    int          g;
+    int          x;
+    int          ops_expected;
+    check(AST_NUM_PORTS == 1, $sformatf(
+          "abort_pause_edges is built for one port, cluster %0d", CLUSTER));
+    words = port_words(0);
+    runs  = 0;
+    abort_setup(ACK_ALWAYS);
+    apb_write(AST_REG_PORT_EN, 32'h1);
+    for (int lead = 0; lead < 2; lead++) begin
+      entries = '{default: 32'hC000_0000};
+      if (lead) begin
+        entries[0] = 32'h8000_0000;
+        entries[1] = 32'h0000_0000;
+        entries[2] = 32'h0000_0002;
+      end else begin
+        entries[0] = 32'h0000_0000;
+        entries[1] = 32'h8000_0000;
+        entries[2] = 32'h0000_0002;
+      end
+      write_program(entries);
+      for (int p = 1; p <= ABORT_PAUSE_MAX; p++) begin
+        for (int k = 0; k <= p; k++) begin
+          label = $sformatf("%s pause %0d, ABORT at pause edge %0d", lead ? "leading" : "inner",
+                            p, k);
+          abort_x = -1;
+          apb_write(AST_REG_PAUSE0, p);
+          model_program(entries, p, 1);
+          exp_active = 1'b1;
+          mem_op_edges[0].delete();
+          @(posedge clk);
+          apb_write(AST_REG_CTRL, 32'h1);
+          // grant one edge after hold_req, as hold_ack is already high
+          s = start_edge_after(apb_edge);
+          g = s + 1;
+          x = lead ? g + 1 + k : g + words + 1 + k;
+          ops_expected = (lead ? 0 : words) + ((k == p) ? 1 : 0);
+          abort_at_edge(label, x, ops_expected);
+          if (holds.size() > 0) begin
+            $display("%s: hold %0d grant %0d ABORT %0d release %0d", label, holds[$].h,
+                     holds[$].g, x, holds[$].r);
+            check(holds[$].h == s && holds[$].g == g, $sformatf(
+                  "%s: hold at %0d and grant at %0d, expected %0d and %0d", label, holds[$].h,
+                  holds[$].g, s, g));
+          end
+          follow_run($sformatf("%s, next run with pause %0d", label,
+                               FOLLOW_PAUSE[runs%FOLLOW_PAUSES]), entries, lead[0],
+                     FOLLOW_PAUSE[runs%FOLLOW_PAUSES]);
+          runs++;
+        end
+      end
+    end
+    $display("abort_pause_edges: %0d ABORTs, each followed by a checked run", runs);
+  endtask
+
+  // --------------------------------------------------------------------------
   // FAIL_POP at the edge of a push
   // --------------------------------------------------------------------------
   // Every read of the case fails, one record a read. The first pop meets the
@@ -230,11 +377,12 @@
   // Dispatch
   // --------------------------------------------------------------------------
   function automatic bit is_cover_test(input string name);
-    return name == "abort_states" || name == "pop_meet";
+    return name == "abort_states" || name == "abort_pause_edges" || name == "pop_meet";
   endfunction
 
   task automatic run_cover_test(input string name);
     if (name == "abort_states") test_abort_states();
+    else if (name == "abort_pause_edges") test_abort_pause_edges();
     else if (name == "pop_meet") test_pop_meet("dv/tests/cases/a4_allreads_stop");
     else $fatal(1, "unknown test %s", name);
   endtask

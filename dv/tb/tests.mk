@@ -292,6 +292,12 @@ TOP_TESTS                    += abort_states
 TOP_CLUSTER_abort_states     =  0
 TOP_ARGS_abort_states        =  +test=abort_states
 
+# ABORT at every edge of a pause after an element and of a leading pause, each followed by a
+# checked run with pauses of 1 to 300 cycles
+TOP_TESTS                    += abort_pause_edges
+TOP_CLUSTER_abort_pause_edges = 0
+TOP_ARGS_abort_pause_edges   =  +test=abort_pause_edges
+
 # FAIL_POP at the edge of a push, once with the FIFO full
 TOP_TESTS                    += pop_meet
 TOP_CLUSTER_pop_meet         =  0
