@@ -100,7 +100,7 @@ simulator runs of the whole test suite with the checkers bound.
      - top.abort_states, top.tdr_meet
    * - ABORT while running and inside a pause
      - cov_abort_run, cov_abort_pause
-     - top.abort_mid, top.abort_states
+     - top.abort_mid, top.abort_states, top.abort_pause_edges
    * - ABORT while STOPPED and in WAIT_DRAIN
      - cov_abort_stopped, cov_abort_drain
      - top.abort_states
@@ -250,9 +250,9 @@ names the proof's assertion by what it states.
        pass. ``a_one_op_per_cycle`` states the same on the sequencer's
        internal issue conditions. The checker prints the number of gaps
        checked. Gaps occur in top.pause_1, top.pause_2, top.pause_big,
-       top.tdr_flow_*, top.startcheck_flips, top.startcheck_mixed,
-       case.a4_pause_*, case.a4_ret_*, case.a4_pow2_pause1 and
-       case.mix8_ret.
+       top.abort_pause_edges, top.tdr_flow_*, top.startcheck_flips,
+       top.startcheck_mixed, case.a4_pause_*, case.a4_ret_*,
+       case.a4_pow2_pause1 and case.mix8_ret.
    * - seq_issue
      - Op 0 issues in the cycle after the grant edge.
      - ``a_op_after_grant``
@@ -269,6 +269,11 @@ names the proof's assertion by what it states.
      - ``a_pause_not_long``
      - every top-level test and case
      - A pause cut by ABORT, a stop or a pass start is no longer followed.
+       A pause taken at the edge where an ABORT acts is not followed at all.
+       An op can still load stage I at that edge and is seen one edge later,
+       so the checker ends an open pause one edge after the ABORT and the op
+       ends it as usual. top.abort_pause_edges writes ABORT at each edge of
+       a pause.
    * - seq_pause
      - The op that ends a pause issues exactly after it.
      - ``a_pause_exact``
@@ -375,6 +380,14 @@ testbench's monitors rather than by cover points.
    * - ABORT held by a pending transparent start, with ``hold_ack`` already
        high (ABORT at the grant edge) and with a late grant
      - top.startcheck_tr_base
+   * - ABORT at each edge of a pause of 1 to 3 cycles, from the edge that
+       takes the pause to the edge where the next op loads stage I, for a
+       pause after an element and at the start of a program. Each ABORT is
+       checked for its ops, the release and DONE at ``x + Lg + 4``, ABORTED,
+       UNTESTED and PASS low, and is followed without reset by a run of the
+       same program with a pause of 1 to 300 cycles, every op at its edge
+       and the release at ``g + K + P + Lg + 4``
+     - top.abort_pause_edges
 
 Simulator differences
 =====================
