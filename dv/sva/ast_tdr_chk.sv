@@ -35,7 +35,42 @@ module ast_tdr_chk (
   default clocking cb @(posedge tck);
   endclocking
 
-  default disable iff (!link_rst_n);
+  // ==========================================================================
+  // Reset guards
+  // ==========================================================================
+  // A simulation that starts with a reset already low gives no reset edge,
+  // so the checks of each domain wait for a tck edge seen in its reset, and
+  // checks that look back a cycle start one edge after the release.
+  logic tdr_seen;
+  logic link_seen;
+  logic tdr_live_q;
+  logic link_live_q;
+
+  initial tdr_seen = 1'b0;
+  initial link_seen = 1'b0;
+
+  always @(posedge tck or negedge tdr_rst_n) begin
+    if (!tdr_rst_n) tdr_seen <= 1'b1;
+  end
+
+  always @(posedge tck or negedge link_rst_n) begin
+    if (!link_rst_n) link_seen <= 1'b1;
+  end
+
+  always_ff @(posedge tck or negedge tdr_rst_n) begin
+    if (!tdr_rst_n) tdr_live_q <= 1'b0;
+    else tdr_live_q <= tdr_seen;
+  end
+
+  always_ff @(posedge tck or negedge link_rst_n) begin
+    if (!link_rst_n) link_live_q <= 1'b0;
+    else link_live_q <= link_seen;
+  end
+
+  wire tdr_off = !tdr_rst_n || !tdr_seen || !tdr_live_q;
+  wire link_off = !link_rst_n || !link_seen || !link_live_q;
+
+  default disable iff (link_off);
 
   // ==========================================================================
   // Request toggle
@@ -77,44 +112,44 @@ module ast_tdr_chk (
   // Result and sticky bits
   // ==========================================================================
   a_load_from_completion :
-  assert property (disable iff (!link_rst_n || !tdr_rst_n) load_q |-> $past(complete_q))
+  assert property (disable iff (link_off || tdr_off) load_q |-> $past(complete_q))
   else $error("result loaded without a completion");
 
   a_completion_loaded_once :
-  assert property (disable iff (!link_rst_n || !tdr_rst_n) load_q |=> !load_q && !complete_q)
+  assert property (disable iff (link_off || tdr_off) load_q |=> !load_q && !complete_q)
   else $error("completion loaded twice");
 
   a_valid_cleared_by_issue :
-  assert property (disable iff (!tdr_rst_n) issue_q |=> !valid_q)
+  assert property (disable iff (tdr_off) issue_q |=> !valid_q)
   else $error("VALID still set after a new command");
 
   a_valid_set_by_load :
-  assert property (disable iff (!tdr_rst_n) load_q |=> valid_q)
+  assert property (disable iff (tdr_off) load_q |=> valid_q)
   else $error("VALID not set by a loaded result");
 
   a_valid_rises_on_load :
-  assert property (disable iff (!tdr_rst_n) $rose(valid_q) |-> $past(load_q))
+  assert property (disable iff (tdr_off) $rose(valid_q) |-> $past(load_q))
   else $error("VALID set without a loaded result");
 
   a_result_changes_on_load :
-  assert property (disable iff (!tdr_rst_n) $changed({error_q, rdata_q}) |-> $past(load_q))
+  assert property (disable iff (tdr_off) $changed({error_q, rdata_q}) |-> $past(load_q))
   else $error("RDATA or ERROR changed without a loaded result");
 
   // NOT_READY falls only once VALID shows the command's result.
   a_ready_with_result :
-  assert property (disable iff (!link_rst_n || !tdr_rst_n) $fell(busy) |-> valid_q)
+  assert property (disable iff (link_off || tdr_off) $fell(busy) |-> valid_q)
   else $error("NOT_READY fell before VALID was set");
 
   a_drop_sets_overrun :
-  assert property (disable iff (!tdr_rst_n) drop |=> overrun_q)
+  assert property (disable iff (tdr_off) drop |=> overrun_q)
   else $error("dropped command did not set OVERRUN");
 
   a_update_not_with_shift :
-  assert property (disable iff (!tdr_rst_n) !(update && (shift || capture)))
+  assert property (disable iff (tdr_off) !(update && (shift || capture)))
   else $error("TAP drove Update-DR together with Shift-DR or Capture-DR");
 
   a_tdo_is_bit0 :
-  assert property (disable iff (!tdr_rst_n) tdo == shift_q[0])
+  assert property (disable iff (tdr_off) tdo == shift_q[0])
   else $error("tdo differs from register bit 0");
 
   c_take :
@@ -122,7 +157,7 @@ module ast_tdr_chk (
   c_drop_busy :
   cover property (drop && busy);
   c_drop_in_reset :
-  cover property (disable iff (!tdr_rst_n) update && !core_up);
+  cover property (disable iff (tdr_off) update && !core_up);
   c_trst_while_pending :
   cover property (!tdr_rst_n && pending);
   c_completion_in_trst :
