@@ -1226,7 +1226,7 @@ functional request while the port is held     blocked, BLOCKED set, no test resu
 functional request before the grant           served, the master still owns the SRAM
 grant and timeout at the same edge            grant
 por_start rising while busy                   refused with BUSY
-COUNT_CLEAR at the stage F edge of a failing   clear wins, the fail is not counted
+COUNT_CLEAR at the stage F edge of a failing  clear wins, the fail is not counted
 read or at the edge after it
 FAIL_POP with FIFO_COUNT 0 before the edge    the pop has no effect
 and a record pushed at that edge
