@@ -322,8 +322,8 @@ module tb_tdr;
   logic seen_overrun;
   logic seen_core_reset;
 
-  task automatic wait_result(string what, logic want_valid, output logic [TDR_W-1:0] result);
-    int polls = 0;
+  task automatic poll_ready(output logic [TDR_W-1:0] result, output int polls);
+    polls = 0;
     seen_overrun = 1'b0;
     seen_core_reset = 1'b0;
     do begin
@@ -332,6 +332,11 @@ module tb_tdr;
       seen_core_reset |= result[CORE_RESET_BIT];
       polls++;
     end while (result[NOT_READY_BIT] && polls < 400);
+  endtask
+
+  task automatic wait_result(string what, logic want_valid, output logic [TDR_W-1:0] result);
+    int polls;
+    poll_ready(result, polls);
     check({what, ": ready"}, result[NOT_READY_BIT], 1'b0);
     check({what, ": VALID"}, result[VALID_BIT], want_valid);
     if (result[VALID_BIT] !== want_valid) $display("  after %0d polls, result %h", polls, result);
@@ -807,13 +812,8 @@ module tb_tdr;
                                    logic [31:0] old_rdata);
     logic [TDR_W-1:0] result;
     int performed;
-    int polls = 0;
-    seen_core_reset = 1'b0;
-    do begin
-      scan({TDR_W{1'b0}}, result);
-      seen_core_reset |= result[CORE_RESET_BIT];
-      polls++;
-    end while (result[NOT_READY_BIT] && polls < 400);
+    int polls;
+    poll_ready(result, polls);
     performed = tdr_accesses - count_before;
     check({what, ": ready"}, result[NOT_READY_BIT], 1'b0);
     check({what, ": performed at most once"}, performed <= 1, 1'b1);
