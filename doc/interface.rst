@@ -963,8 +963,9 @@ twice. In normal mode every failing read is counted, including those after
 OVERFLOW. Counters update at the edge after a record's stage F edge, because
 they take the FIFO's registered stored flags. An accepted start does not clear
 the counters. COUNT_CLEAR does, takes effect at its write edge, and also drops
-the records whose stage F edge is that edge or the edge before it. IO_SELECT
-written while busy is refused.
+the records whose stage F edge is that edge or the edge before it. A record
+dropped at its own stage F edge is also left out of FAIL_ROWS' previous
+failing row. IO_SELECT written while busy is refused.
 
 The MISR is 72 bits. Its forward step with input word ``d`` is
 ``s' = L(s) XOR d`` with ``L(s) = (s << 1) XOR (s[71] ? P : 0)``, kept to 72
@@ -1079,7 +1080,7 @@ Bits   Field     Command (shifted in)
 31:0   DATA      write data, written with all four byte strobes
 41:32  ADDR      register word address (byte address bits 11:2)
 42     WRITE     1 writes, 0 reads
-43     CMD       1 issues the command at Update-DR, 0 only reads status
+43     CMD       1 takes the command at Update-DR, 0 only reads status
 =====  ========  ===============================================================
 
 At Capture-DR the register loads the result. Bits 43:37 read 0.
@@ -1186,7 +1187,7 @@ Reset                  Effect on the TDR
                        ERROR and sets VALID.
 ``trst_n`` high again  The reset synchronizer releases at the second rising
                        edge of ``tck`` after ``trst_n`` rises, and the register
-                       acts from the third. A command can be issued at that
+                       acts from the third. A command can be taken at that
                        edge when no earlier command is pending. A TAP
                        controller leaving Test-Logic-Reset needs at least
                        three edges to reach Capture-DR.
