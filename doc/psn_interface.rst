@@ -792,9 +792,10 @@ The formula for c(j) holds in every row for j up to 2, and beyond that as
 long as no read is held back. The check and the read-back request the fuse
 words in order, one per cycle, the check from cycle e + 3 and the read-back
 from the second cycle after the last hold. The read-back requests the words
-of slot E + k and may request the next fuse word, never one past the last. A slot is read at least three
-cycles after the word of its last bit is returned and at least one cycle
-after the previous slot. No word is requested in cycle r when the bits of
+of slot E + k and may go on requesting the following fuse words in order up
+to cycle C, never past the last. A slot is read at least three cycles after
+the word of its last bit is returned and at least one cycle after the
+previous slot. No word is requested in cycle r when the bits of
 the words requested before r, counted from the first bit of the first slot
 read, exceed ``S - 1 + 32·(RDLAT + 1)`` plus S for each slot read in
 cycles up to and including r. This holds back some reads on a longer run of
