@@ -50,7 +50,7 @@
       note_config_write(access_edge, access_edge);
   endfunction
 
-  // TDR command issued at Update-DR time update_time and completed without error
+  // TDR command taken at Update-DR time update_time and completed without error
   function automatic void note_tdr_access(input bit write, input logic [11:0] address,
                                           input logic error, input longint update_time);
     int first;
