@@ -61,13 +61,24 @@
     end
   endtask
 
-  // ABORT at edge x must release the group at x + Lg + 4 and end the run aborted
-  task automatic abort_and_check(input string label);
-    int          x;
-    int          holds_before;
-    int          done_before;
+  // STATUS, UNTESTED and the pins of a run ended by ABORT
+  task automatic check_aborted(input string label);
     logic [31:0] status;
     logic [31:0] untested;
+    apb_read(AST_REG_STATUS, status);
+    apb_read(AST_REG_UNTESTED, untested);
+    check(st_done(status) && !st_pass(status) && !st_busy(status) && status[ABORTED_BIT] &&
+          !status[STOPPED_BIT] && !status[WAIT_DRAIN_BIT], $sformatf(
+          "%s: STATUS %08h after ABORT", label, status));
+    check(untested[7:0] == port_count_mask(), $sformatf("%s: UNTESTED %08h", label, untested));
+    check(done === 1'b1 && pass === 1'b0, $sformatf("%s: done %b pass %b pins", label, done, pass));
+  endtask
+
+  // ABORT at edge x must release the group at x + Lg + 4 and end the run aborted
+  task automatic abort_and_check(input string label);
+    int x;
+    int holds_before;
+    int done_before;
     holds_before = holds.size();
     done_before  = done_rise_count;
     apb_write(AST_REG_CTRL, CTRL_ABORT);
@@ -85,13 +96,7 @@
       check(done_rise_edge == holds[$].r, $sformatf(
             "%s: DONE rose at %0d, release at %0d", label, done_rise_edge, holds[$].r));
     end
-    apb_read(AST_REG_STATUS, status);
-    apb_read(AST_REG_UNTESTED, untested);
-    check(st_done(status) && !st_pass(status) && !st_busy(status) && status[ABORTED_BIT] &&
-          !status[STOPPED_BIT] && !status[WAIT_DRAIN_BIT], $sformatf(
-          "%s: STATUS %08h after ABORT", label, status));
-    check(untested[7:0] == port_count_mask(), $sformatf("%s: UNTESTED %08h", label, untested));
-    check(done === 1'b1 && pass === 1'b0, $sformatf("%s: done %b pass %b pins", label, done, pass));
+    check_aborted(label);
   endtask
 
   task automatic abort_setup(input int ack_mode_value);
@@ -165,11 +170,9 @@
 
   // ABORT with its access edge at x
   task automatic abort_at_edge(input string label, input int x, input int ops_expected);
-    int          holds_before;
-    int          done_before;
-    int          release_edge;
-    logic [31:0] status;
-    logic [31:0] untested;
+    int holds_before;
+    int done_before;
+    int release_edge;
     holds_before = holds.size();
     done_before  = done_rise_count;
     release_edge = x + group_lat(0) + 4;
@@ -193,13 +196,7 @@
       check(mem_op_edges[0][$] <= x + 2, $sformatf(
             "%s: memory op at %0d, after the op of the ABORT edge %0d", label, mem_op_edges[0][$],
             x));
-    apb_read(AST_REG_STATUS, status);
-    apb_read(AST_REG_UNTESTED, untested);
-    check(st_done(status) && !st_pass(status) && !st_busy(status) && status[ABORTED_BIT] &&
-          !status[STOPPED_BIT] && !status[WAIT_DRAIN_BIT], $sformatf(
-          "%s: STATUS %08h after ABORT", label, status));
-    check(untested[7:0] == port_count_mask(), $sformatf("%s: UNTESTED %08h", label, untested));
-    check(done === 1'b1 && pass === 1'b0, $sformatf("%s: done %b pass %b pins", label, done, pass));
+    check_aborted(label);
   endtask
 
   // checked run after an ABORT
