@@ -316,6 +316,9 @@ def build_cases():
         "rom": ("ROM index 21", program_regs([elem(0), elem(21)]), CTRL_NORMAL),
         "loop_target": ("LOOP target not below its index", program_regs([elem(0), elem(4), loop(0, 2)]),
                         CTRL_NORMAL),
+        # the body of the LOOP at entry 2 is the LOOP at entry 1 alone
+        "loop_body": ("LOOP body holding no ELEMENT", program_regs([elem(0), loop(0, 0), loop(1, 1)]),
+                      CTRL_NORMAL),
         "pause_zero": ("PAUSE selects PAUSE0 holding 0",
                        [(0x020, 0)] + program_regs([elem(0), pause(0), elem(2)]), CTRL_NORMAL),
         "pause_end": ("PAUSE followed by END", program_regs([elem(0), elem(2), pause(1)]), CTRL_NORMAL),

@@ -369,6 +369,8 @@ module tb_prog_check;
     expect_code("target above index", AST_ERR_LOOP);
     set_program('{element(0), loop_entry(1, 1), element(2), END});
     expect_code("empty body", AST_ERR_LOOP);
+    set_program('{element(0), loop_entry(0, 0), loop_entry(1, 1), END});
+    expect_code("body of another LOOP alone", AST_ERR_LOOP);
     set_program('{element(0), element(4), element(5), loop_entry(0, 1), loop_entry(1, 2), END});
     expect_code("overlapping bodies", AST_ERR_LOOP);
     set_program('{element(0), element(4), loop_entry(0, 1), element(5), loop_entry(0, 0), END});
