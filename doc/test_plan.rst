@@ -388,6 +388,9 @@ testbench's monitors rather than by cover points.
        same program with a pause of 1 to 300 cycles, every op at its edge
        and the release at ``g + K + P + Lg + 4``
      - top.abort_pause_edges
+   * - LOOP refused by the body rule alone: the body of the LOOP at entry 2
+       is the LOOP at entry 1, which no other rule of the design refuses
+     - unit.prog_check, case.a4_refuse_loop_body
 
 Simulator differences
 =====================
